@@ -1,0 +1,575 @@
+Cluj-DFR interface
+==================
+
+cj_dfr is one node of a dragonfly network. It holds a 32-port router, eight endpoint engines that connect
+the node's compute clusters to the network, a management loopback on router port 31 and an APB register
+block. Everything runs on one clock, and the link layers, SerDes, clusters and memories outside are
+synchronous to it.
+
+Cluster k (0 to 7) sees two AXI4 ports. Through its initiator port (an AXI slave on cj_dfr) it reads and
+writes the memory of any cluster in the network. Through its memory port (an AXI master on cj_dfr) the
+network reads and writes the cluster's own memory. Router ports 0 to 7 connect to the endpoints and port 31
+feeds its own input, both inside the block. Ports 8 to 30 leave the block as link ports.
+
+All cycle numbers below count rising clock edges. A transfer on a valid/ready channel takes place at an edge
+where both are high, and a signal "in cycle n" is the value sampled at the edge that ends cycle n.
+
+Ports
+-----
+
+The module takes ``Cfg`` (``cj_pkg::cfg_t``, default ``cj_pkg::DefaultCfg``) and the AXI and APB request and
+response structs as type parameters whose defaults are the cj_pkg types. Only the default sizes are the
+product. Link ports are indexed by router port number.
+
+=====================  =====  ========================  ==========================================================
+Port                   Dir    Type                      Description
+=====================  =====  ========================  ==========================================================
+``clk_i``              in     logic                     core clock, 384 MHz
+``rst_ni``             in     logic                     asynchronous reset, active low
+``apb_req_i``          in     ``apb_req_t``             APB4 slave request (PADDR is 12 bits)
+``apb_resp_o``         out    ``apb_resp_t``            APB4 slave response with PSLVERR
+``irq_o``              out    logic                     interrupt, active high, level
+``cl_req_i[8]``        in     ``axi_req_t``             initiator port of cluster k (AXI slave)
+``cl_resp_o[8]``       out    ``axi_resp_t``
+``mem_req_o[8]``       out    ``axi_req_t``             memory port of cluster k (AXI master)
+``mem_resp_i[8]``      in     ``axi_resp_t``
+``link_rx_flit_i``     in     ``flit_t`` [30:8]         received flits
+``link_rx_credit_o``   out    ``credit_t`` [30:8]       credits returned for received flits
+``link_tx_flit_o``     out    ``flit_t`` [30:8]         transmitted flits
+``link_tx_credit_i``   in     ``credit_t`` [30:8]       credits for transmitted flits
+``link_sleep_req_o``   out    logic [30:8]              transmit direction may sleep
+``link_sleep_ack_i``   in     logic [30:8]              transmit direction is asleep
+``link_up_i``          in     logic [30:8]              link trained and flushed
+``link_ready_o``       out    logic [30:8]              this end is empty and may be brought up
+=====================  =====  ========================  ==========================================================
+
+The AXI structs carry the usual AXI4 signals at these widths:
+
+=======  ===================================================================================================
+Channel  Fields (bits)
+=======  ===================================================================================================
+AW, AR   id (8), addr (48), len (8), size (3), burst (2), lock (1), cache (4), prot (3), qos (4), region (4),
+         user (1), valid, ready
+W        data (256), strb (32), last, user (1), valid, ready
+B        id (8), resp (2), user (1), valid, ready
+R        id (8), data (256), resp (2), last, user (1), valid, ready
+=======  ===================================================================================================
+
+Region and user are ignored on the initiator ports and driven to zero on the memory ports. AxSIZE must not
+exceed 5 (32 bytes). The flit struct is ``{valid, head, tail, poison, vc[2:0], data[255:0]}`` (263 bits) and
+the credit struct is ``{valid, vc[2:0]}``.
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously. Its release is synchronized inside the block by ``cj_reset_sync``
+(two flops). Let E1 be the first rising edge at which ``rst_ni`` is sampled high. The logic leaves reset at
+E2, and the first transfer on any port can be accepted at E3. Until then every ready and every valid output
+is low, PREADY is low, ``link_rx_credit_o`` carries no credit, ``link_sleep_req_o``, ``link_ready_o`` and
+``irq_o`` are low, and nothing presented on an input is taken. An access that starts in the first cycle
+after ``rst_ni`` rises is therefore held and completes normally once the block is out of reset.
+
+A reset loses all state. Outstanding AXI transactions are forgotten, buffered flits are dropped, credit
+counts return to their initial values and every register returns to its reset value. The clusters and
+memories attached to the AXI ports must be reset together with cj_dfr, because AXI transactions in flight
+across the reset are lost. The link layer must lower ``link_up_i`` at both ends of every link whenever either
+end is reset (see `Link up and link ready`_). Because ``CTRL.ENABLE`` resets to 0, no initiator port accepts an
+AXI request until software has programmed the node and set it.
+
+Link ports
+----------
+
+Every router port follows the same link contract. Inside cj_dfr the endpoints and the loopback use it too,
+so the rules below hold on every port.
+
+Flit channel
+~~~~~~~~~~~~
+
+A flit is sent when ``valid`` is high, one per cycle and with no ready signal. ``head`` and ``tail`` mark the
+first and last flit of a packet (both are set on a one-flit packet), ``vc`` is the virtual channel and
+``poison`` marks a poisoned tail. Flits of different VCs can interleave on a link, but within one VC the
+flits of a packet are contiguous and packets follow each other whole. A flit is sent only while the sender
+holds a credit for its VC under the rule below.
+
+Credit channel
+~~~~~~~~~~~~~~
+
+The receiver returns one credit per cycle at most (``valid`` and ``vc``), one for each flit that has left its
+buffer. The credit lane never sleeps, so credits keep flowing while the transmit direction is asleep.
+
+Each receiver has a buffer of B flits with one reserved slot per VC and a shared pool of B - 6 slots. Each
+class may hold at most CAP slots of the pool. Let used[v] be the flits sent on VC v and not yet credited,
+P the sum over all VCs of max(used[v] - 1, 0) and P\ :sub:`c` the same sum over the three VCs of class c.
+A sender may send on VC v of class c only if used[v] = 0, or if P < B - 6 and P\ :sub:`c` < CAP\ :sub:`c`.
+The block's transmitters never break this rule and may hold back earlier. A flit received in breach of it is
+an assertion failure.
+
+=====================================  ==========  ===================================
+Receiver                               B           CAP (request, response)
+=====================================  ==========  ===================================
+port with role local (8 to 30)         64          ``CLASS_CAP_LOCAL``
+port with role global (23 to 30)       512         ``CLASS_CAP_GLOBAL``
+=====================================  ==========  ===================================
+
+Both ends of a link therefore need the same class caps. A global port is only ever linked to a global
+port of another group, and a local port to a local port of the same group.
+
+Sleep handshake
+~~~~~~~~~~~~~~~
+
+An output port raises ``link_sleep_req_o`` after ``IDLE_TIME`` cycles without work, and the link layer raises
+``link_sleep_ack_i`` once the transmit lanes are asleep. The port sends flits only while both are low. The
+request can fall at any time, either before the acknowledge (which cancels the sleep) or after it (which wakes
+the link). The link layer must follow these rules:
+
+* The acknowledge rises only while the request is high, and then stays high until the request has fallen.
+* If the request falls while the acknowledge is still low, the acknowledge stays low.
+* If the request is first low in cycle c, the acknowledge is low no later than cycle c + ``WAKE_LATENCY``.
+
+The port raises the request again only after request and acknowledge have both been low. ``IDLE_TIME`` = 0
+disables sleep. While ``link_up_i`` is low the link layer holds the acknowledge low, whatever the request
+does, and the port may still raise and drop the request.
+
+Link up and link ready
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``link_up_i`` is low the port discards every received flit, returns no credits, ignores received
+credits, holds its credit counts at their initial values and sends nothing. Flits already in the router for
+that output are taken from the crossbar and discarded. A flit or credit on the pins in a cycle where
+``link_up_i`` is low is discarded.
+
+When ``link_up_i`` falls, each VC of the input port whose last received flit was not a tail gets a poisoned
+tail appended (``poison`` = 1, ``tail`` = 1, zero data, same VC). If flits of the packet are still buffered, they
+leave first and the poisoned tail follows them without taking a buffer slot. A poisoned tail releases VCs like
+any tail and is forwarded like any flit, so the cut packet reaches its destination, where it is discarded.
+Receivers must accept poisoned tails from the link too.
+
+``link_ready_o[p]`` is high when the input buffer of port p is empty with nothing in flight to the crossbar,
+and no flit for output p is in the crossbar or the transmit register. The link layer raises ``link_up_i`` at
+both ends only once both ends report ``link_ready_o`` high and the lanes are flushed, so no flit or credit
+sent before the link went down is seen after it comes back.
+
+Node IDs and addresses
+----------------------
+
+A node ID is 16 bits: group (8), router (4) and terminal (4). Terminals 0 to 7 are the clusters on router
+ports 0 to 7, terminal 15 is the router's management loopback, and terminals 8 to 14 are invalid. An AXI
+address names its node in bits 47:32 and the byte offset in that node's memory in bits 31:0.
+
+=======  ==========  ============================
+Bits     Field       Use
+=======  ==========  ============================
+47:40    group       0 to ``GROUP_COUNT`` - 1
+39:36    router      0 to ``ROUTER_COUNT`` - 1
+35:32    terminal    0 to 7, or 15 on this router
+31:0     offset      byte address in the target memory
+=======  ==========  ============================
+
+An initiator port answers a burst with DECERR, without network traffic, when its address names terminal 8 to
+14, names terminal 15 of another router, or names a group or router beyond the programmed counts. An access
+to terminal 15 of this router turns round in the loopback and is served by the issuing cluster's own memory.
+
+Packets
+-------
+
+A packet is one to three flits of 256 bits. Class 0 is request and class 1 is response, and the class is
+bit 1 of the kind.
+
+==============  ====  =====  ======  ==============================================================
+Packet          Kind  Class  Flits   Data flits
+==============  ====  =====  ======  ==============================================================
+read request    0     0      1       none
+write request   1     0      2 or 3  line bytes 0 to 31, then bytes 32 to 63
+read response   2     1      3       line bytes 0 to 31, then bytes 32 to 63
+write response  3     1      1       none
+==============  ====  =====  ======  ==============================================================
+
+A write request whose mask has bits set in only one half of the line carries that half alone, as its single
+data flit. A write whose mask is all zero carries one data flit for bytes 0 to 31.
+
+Head flit
+~~~~~~~~~
+
+The data bits of a head flit hold ``cj_pkg::head_t``. Reserved bits are zero.
+
+=========  ==============  ======================================================================
+Bits       Field           Meaning
+=========  ==============  ======================================================================
+15:0       dst             destination node (group 15:8, router 7:4, terminal 3:0)
+31:16      src             source node (group 31:24, router 23:20, terminal 19:16)
+33:32      kind            0 read request, 1 write request, 2 read response, 3 write response
+35:34      length          flits in the packet, 1 to 3
+40:36      lookahead       output port at the router the flit is entering
+41         progressive     progressive re-evaluation pending
+49:42      intermediate    Valiant intermediate group
+50         nonminimal      packet is on its way to the intermediate group
+66:51      age             cycles waited since issue, saturating at 65535
+75:67      tag index       tracking-table entry at the initiator
+82:76      tag generation  use count of that entry, modulo 128
+90:83      incarnation     ``INCARNATION`` of the initiator when the request was issued
+132:91     line            address bits 47:6
+196:133    mask            byte mask of the line, bit 133 + i for byte i (write requests)
+199:197    prot            AXI prot of the request
+203:200    cache           AXI cache of the request
+207:204    qos             AXI qos of the request
+209:208    resp            AXI response code (responses)
+210        poison          zero in this release, ignored by receivers
+226:211    stamp           router-internal, zero on every link
+255:227    reserved        zero
+=========  ==============  ======================================================================
+
+A response carries the tag and line of its request, with dst and src swapped. Receivers ignore mask, prot,
+cache and qos in responses and resp in requests.
+
+Virtual channels
+~~~~~~~~~~~~~~~~
+
+The VC of a packet is 3 x class + the number of global links it has crossed. Endpoints inject requests on
+VC 0 and responses on VC 3. A packet leaving on a global port goes out on its input VC + 1, on any other port
+on its input VC, so the VC never decreases along a path. A packet crosses at most two global links, so VCs 0
+to 2 carry requests and 3 to 5 responses. The loopback keeps the VC.
+
+Topology and routing
+--------------------
+
+Every group is wired alike and every router in the network holds the same tables. Only the group and router
+IDs differ from router to router. That is what lets a router compute the output port at the next router
+(lookahead), even across a global link.
+
+Port roles
+~~~~~~~~~~
+
+``PORT_CFG[p]`` gives the role of port p and its neighbour field. A role that the port cannot take is
+refused with PSLVERR.
+
+=========  ==========================  ==========================================================
+Ports      Roles allowed               Neighbour field
+=========  ==========================  ==========================================================
+0 to 7     disabled, terminal          unused
+8 to 22    disabled, local             far router (0 to 15)
+23 to 30   disabled, local, global     far router for local, link offset j for global (0 to 127)
+31         disabled, loopback          unused
+=========  ==========================  ==========================================================
+
+Tables
+~~~~~~
+
+``localport[a][b]`` is the local port of router a that reaches router b. With N groups, global link j of
+group g (0 <= j <= N - 2) goes to group (g + j + 1) mod N and arrives there on link N - 2 - j. ``owner[j]``
+names the router of a group that owns link j and its global port. Software must keep the tables consistent:
+for every j < N - 1, port ``owner[j].port`` of router ``owner[j].router`` has role global and neighbour j, and
+the local ports follow ``localport``. The hardware does not check this.
+
+For example, with N = 9 and four routers per group, owner[j] = (router j / 2, port 23 + j mod 2) gives every
+router two global links. Link 3 of group 2 is port 24 of router 1 and reaches group 6, where it arrives on
+link 4, port 23 of router 2.
+
+Route computation
+~~~~~~~~~~~~~~~~~
+
+Each router computes, for every head it buffers, the output port at the router R' = (g', r') that the head
+will enter next, and writes it into the lookahead field as the head leaves. A local port p of router (g, r)
+reaches (g, neighbour). A global port with link offset j reaches group (g + j + 1) mod N, router
+``owner[N - 2 - j].router``. The endpoint computes the port at its own router the same way. At R':
+
+1. The packet is dropped if dst.group >= N, dst.router >= ``ROUTER_COUNT`` or dst.terminal is 8 to 14.
+2. If g' is the intermediate group, nonminimal is cleared.
+3. If g' = dst.group and r' = dst.router, the port is dst.terminal for terminals 0 to 7 and 31 for
+   terminal 15.
+4. If g' = dst.group and r' differs, the port is localport[r'][dst.router].
+5. Otherwise the target group T is the intermediate group while nonminimal is set, else dst.group. With
+   j = (T - g' - 1) mod N and (ro, po) = owner[j], the port is po if ro = r', else localport[r'][ro].
+
+A packet whose port at a router has role disabled, or whose computation drops it, is dropped whole at that
+router and counted in ``ROUTE_DROPS``. Its requester then times out. The loopback swaps src and dst of every
+head and sets its lookahead from the new destination, so a packet never enters port 31 twice.
+
+Take a request from node (2, 1, 4) to (6, 3, 5) with the owner table of the example above. T = 6 and
+j = 3, owner[3] = (1, 24), so the endpoint hands the head to its router with lookahead 24. Router (2, 1)
+computes the port at (6, 2), which is localport[2][3]. Router (6, 2) computes port 5 at (6, 3), and the packet
+leaves (6, 3) on terminal port 5. The request travels on VC 0 up to the global link and on VC 1 after it.
+
+Routing modes
+~~~~~~~~~~~~~
+
+``MODE`` chooses the routing per class. The source decision is made by the endpoint before injection.
+
+===========  ===============================================================================================
+Mode         Source decision
+===========  ===============================================================================================
+minimal      always the minimal route
+Valiant      always through an intermediate group
+UGAL-L       through an intermediate group when q\ :sub:`min` > 2 q\ :sub:`nm` + ``UGAL_THRESHOLD``, else minimal
+progressive  as UGAL-L at the source, and a packet that went minimal is marked for one re-evaluation
+===========  ===============================================================================================
+
+The intermediate group is drawn at random and is never the source or the destination group. When the source
+and destination groups are equal, or N < 3, every mode routes minimally. q is the congestion estimate of the
+source router's first output port on each route, which is the number of class credits in use on that port
+plus ``SLEEP_PENALTY`` while the port's sleep request or acknowledge is high. The estimates are registered,
+so they lag the credit counts by a few cycles.
+
+A marked packet is re-evaluated at the next router if it enters it over a local port. That router applies the
+UGAL-L rule to its minimal port and one of its own global ports whose far group is neither the source nor the
+destination group (the choice among several is free). If it takes the global port it sets nonminimal and the
+intermediate group to that port's far group. The mark is cleared when the packet leaves either way. Traffic
+within one group is always minimal.
+
+Latency and wake
+----------------
+
+At zero load, a head on the receive pins of a link port in cycle 1 is on the transmit pins of its output in
+cycle 8, and in cycle 9 at a router that re-evaluates a progressive packet. If the output's sleep acknowledge
+is high when the head arrives, the head is on the transmit pins no later than cycle 7 + ``WAKE_LATENCY``, or
+cycle 8 if that is later, as long as the link layer keeps to its wake bound.
+
+Initiator ports
+---------------
+
+Each AXI burst (INCR, WRAP or FIXED, any size up to 32 bytes, aligned or not) is split into line requests,
+one per 64-byte line touched, where consecutive beats in one line share a request. FIXED bursts make one
+request per beat. Each line request takes a tracking-table entry before it is sent, so the port stalls
+(AWREADY or ARREADY low) while the table is full. A read request always fetches the whole line. A write
+request carries the byte mask of the line built from the WSTRB of its beats.
+
+For example, a WRAP read of four 32-byte beats at offset 0x60 wraps at a 128-byte boundary and touches
+0x60, 0x00, 0x20 and 0x40. That is three line requests: line 0x40 (beat 0), line 0x00 (beats 1 and 2) and
+line 0x40 again (beat 3). An INCR write of three 16-byte beats starting at 0x38 writes bytes 0x38 to 0x5F
+and makes two line requests, the first with mask bits 56 to 63 of line 0x00 and the second with mask bits 0
+to 31 of line 0x40. Each of them carries one data flit, the upper half of its line for the first and the
+lower half for the second.
+
+Order and responses
+~~~~~~~~~~~~~~~~~~~
+
+R returns bursts in AR order per ARID and B in AW order per AWID. Different IDs pass each other freely, and
+reads and writes are independent of each other even with the same ID. R bursts are never interleaved, so a
+burst's beats are returned back to back in address order with RLAST on the last. Each R beat carries the
+response code of its line, and B carries the worst response of the burst's lines (DECERR over SLVERR over
+OKAY). Data on a beat with an error response are undefined.
+
+A write line request to a line that already has an older write outstanding from the same AWID is held back
+until the older one has completed at the initiator. The check uses a hash of (ID, line), so an unrelated
+write can occasionally be delayed too, but never reordered. The WRAP example above, as a write, sends its
+second request for line 0x40 only after the first has been answered.
+
+Exclusive accesses (AxLOCK = 1) are carried out as normal accesses and answered OKAY, which AXI defines as
+exclusive failure. A decode error (see `Node IDs and addresses`_) is answered DECERR for the whole burst in
+its place in the ID's order, after all W beats of a write have been taken. It is counted once per burst in
+``DECODE_ERRORS``.
+
+Timeouts and late responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line request whose response has not arrived times out no earlier than ``TIMEOUT`` cycles after it took its
+entry and no later than ``TIMEOUT`` + 1024 cycles. It completes with SLVERR, its entry is freed and it is
+counted in ``TIMEOUTS``. ``TIMEOUT`` = 0 disables timeouts.
+
+A response is dropped with its data and counted in ``LATE_RESPONSES`` when its incarnation differs from
+``INCARNATION``, when its generation differs from the entry's, or when its entry is not waiting for a response
+(free, or already timed out). Once a response head has been accepted for an entry, the entry is marked
+receiving and cannot time out. If that packet ends with a poisoned tail, the entry returns to waiting and
+will time out. The 7-bit generation wraps after 128 uses of one entry, and a response delayed that long is
+not recognized as late.
+
+After every reset software must write an ``INCARNATION`` value different from the one before the reset, before
+it sets ``ENABLE``. Responses to requests issued before the reset are then dropped as late.
+
+Memory ports
+------------
+
+Each request packet for cluster k becomes one AXI transaction on memory port k. Its address is the line
+address of the request with all 48 bits, node field included, so the memory decodes bits 31:0 only. A read is a two-beat INCR
+burst of 32 bytes per beat. A write is a two-beat INCR burst with WSTRB from the mask, or a single beat at the
+half of the line that its one data flit carries. AxPROT, AxCACHE and AxQOS come from the head, AxLOCK is 0 and
+the AXI ID is the target-table entry (0 to 63). Up to 64 transactions are outstanding, and the memory may
+answer in any order. SLVERR and DECERR are passed back unchanged, and the memory must not answer EXOKAY
+because AxLOCK is 0. A read response carries the worse of its two RRESP beats.
+
+A request is taken from the network only while a target-table entry is free. By then its age includes the
+cycles it waited in the endpoint. A request whose age is at least ``LIFETIME`` is
+dropped without a memory access or response and counted in ``LIFETIME_DROPS``, and its initiator times out.
+
+A write is held back while an older write to the same line is outstanding on the memory port, so writes to
+one line reach the memory in the order they arrived at the endpoint. As at the initiator, the check uses a
+line hash and a false match only delays. Reads are not held. A poisoned request packet is discarded without a
+memory access.
+
+Timeout programming
+~~~~~~~~~~~~~~~~~~~
+
+The age of a request counts every cycle it waits in a router or an endpoint from issue on, including time
+in column buffers while an output wakes. It does not count cable time, and it leaves out at most 3 cycles
+per router traversal and at most 8 cycles in each endpoint. To keep a request that has timed out at its
+initiator from ever reaching memory, software must program
+
+    ``TIMEOUT`` >= ``LIFETIME`` + C + 3 R + 16
+
+where C is the sum of the link delays (cable and link layer, one direction) and R the number of router
+traversals of the longest request path in the network. A Valiant path crosses at most six routers. With
+``TIMEOUT`` = 0 the rule does not apply.
+
+Registers
+---------
+
+cj_regs is an APB4 slave with 32-bit registers in a 12-bit byte address space. An access with PADDR[1:0]
+nonzero is treated as unmapped. PSTRB and PPROT are ignored (every write writes the whole register) and each access takes at most two wait
+states. Unused bits read as zero and ignore writes. PSLVERR is raised, and the write has no effect, on:
+
+* any access to an address not listed below,
+* a write to a read-only register,
+* a write to a register marked RWD unless ``CTRL.ENABLE`` is 0 and ``STATUS.DRAINED`` is 1,
+* a ``PORT_CFG`` write with a role the port cannot take, a ``GROUP_COUNT`` above 129 or a ``ROUTER_COUNT``
+  above 16.
+
+Writes to RW registers are accepted at any time and take effect from the next cycle. Decisions already
+taken are kept, so a new ``MODE`` applies to packets injected afterwards and a port that is asleep stays
+asleep when ``IDLE_TIME`` changes. A new ``TIMEOUT`` or ``LIFETIME`` applies to every check made after the write,
+including checks of requests already outstanding.
+
+Register map
+~~~~~~~~~~~~
+
+===========  ======================  ======  ============  ========================================================
+Offset       Name                    Access  Reset         Fields
+===========  ======================  ======  ============  ========================================================
+0x000        CTRL                    RW      0x00000000    ENABLE [0]
+0x004        STATUS                  RO      see text      DRAINED [0], ROUTER_DRAINED [1], EP_DRAINED [15:8]
+0x008        IDS                     RWD     0x00000000    GROUP [7:0], ROUTER [11:8]
+0x00C        GROUP_COUNT             RWD     0x00000000    COUNT [8:0]
+0x010        ROUTER_COUNT            RWD     0x00000000    COUNT [4:0]
+0x014        INCARNATION             RWD     0x00000000    VALUE [7:0]
+0x018        MODE                    RW      0x00000000    REQUEST [1:0], RESPONSE [3:2]
+0x01C        UGAL_THRESHOLD          RW      0x00000000    VALUE [7:0]
+0x020        SLEEP_PENALTY           RW      0x00000020    VALUE [9:0]
+0x024        IDLE_TIME               RW      0x00000000    CYCLES [15:0]
+0x028        WAKE_LATENCY            RW      0x00000040    CYCLES [15:0]
+0x02C        LIFETIME                RW      0x00004000    CYCLES [15:0]
+0x030        TIMEOUT                 RW      0x00010000    CYCLES [19:0]
+0x034        CLASS_CAP_LOCAL         RWD     0x002B002B    REQUEST [9:0], RESPONSE [25:16]
+0x038        CLASS_CAP_GLOBAL        RWD     0x017B017B    REQUEST [9:0], RESPONSE [25:16]
+0x03C        INT_STATUS              W1C     0x00000000    see `Interrupts`_
+0x040        INT_MASK                RW      0x00000000    same bits as INT_STATUS
+0x080 + 4p   PORT_CFG[p], p < 32     RWD     0x00000000    ROLE [2:0], NEIGHBOUR [14:8]
+0x100 + 4i   LOCALPORT[i], i < 64    RWD     0x00000000    four entries of 5 bits at [4:0], [12:8], [20:16], [28:24]
+0x200 + 4j   OWNER[j], j < 128       RWD     0x00000000    PORT [4:0], ROUTER [11:8]
+0x400        NONMINIMAL              RO      0x00000000    count
+0x404        PROGRESSIVE             RO      0x00000000    count
+0x408        BELLOW_CONFLICTS        RO      0x00000000    count
+0x40C        ROUTE_DROPS             RO      0x00000000    count
+0x500 + 32k  endpoint k counters     RO      0x00000000    see `Event counters`_, k < 8
+0x600 + 16p  port p counters         RO      0x00000000    see `Event counters`_, p < 32
+===========  ======================  ======  ============  ========================================================
+
+RWD registers hold the routing state. Every other offset from 0x000 to 0xFFF is unmapped. STATUS reads 0x0000FF03
+in a drained node.
+
+Field values
+~~~~~~~~~~~~
+
+``localport[a][b]`` is in ``LOCALPORT[4a + b / 4]``, bits [8 (b mod 4) + 4 : 8 (b mod 4)]. ``ROLE`` is 0 disabled,
+1 terminal, 2 local, 3 global and 4 loopback. ``MODE`` fields are 0 minimal, 1 Valiant, 2 UGAL-L and
+3 progressive. The reset class caps are three quarters of the pool, 43 of 58 and 379 of 506.
+
+``STATUS.ROUTER_DRAINED`` is high when no flit is in any input buffer, the crossbar or a transmit register and
+every output has all its credits home. ``STATUS.EP_DRAINED[k]`` is high when endpoint k has no tracking-table
+or target-table entry in use and no flit staged for injection or ejection. ``DRAINED`` is the AND of both.
+
+``CTRL.ENABLE`` = 0 stops the initiator ports from accepting new AW and AR requests. Bursts already accepted
+complete, including the W beats of an accepted AW, and transit traffic and memory ports keep working.
+
+``WAKE_LATENCY`` must equal the wake bound of the link layer. The block uses it only to check the link
+contract.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Counters are 32 bits, count up from zero after reset, wrap, and are read-only. When several units report
+the same event in one cycle the counter adds all of them.
+
+=============================  ==============================================================================
+Offset                         Counter
+=============================  ==============================================================================
+0x400 NONMINIMAL               source decisions of this node's endpoints that chose an intermediate group
+0x404 PROGRESSIVE              progressive re-evaluations at this router that took a global port
+0x408 BELLOW_CONFLICTS         writes held in a bellow because their bank was busy, all input ports
+0x40C ROUTE_DROPS              packets dropped whole by this router
+0x500 + 32k REQUESTS           line requests sent by endpoint k
+0x504 + 32k TIMEOUTS           line requests of endpoint k completed by timeout
+0x508 + 32k LATE_RESPONSES     responses dropped by endpoint k as late
+0x50C + 32k DECODE_ERRORS      bursts answered DECERR by endpoint k
+0x510 + 32k LIFETIME_DROPS     requests dropped by endpoint k's target side for age
+0x600 + 16p FLITS_IN           flits written into the input buffer of port p
+0x604 + 16p FLITS_OUT          flits sent on output port p, poisoned tails included
+0x608 + 16p SLEEP_CYCLES       cycles port p spent with sleep acknowledge high, added when it falls
+0x60C + 16p WAKES              falls of sleep request on port p while the acknowledge was high
+=============================  ==============================================================================
+
+Sleep cycles are added when the acknowledge falls, so a read during a sleep does not include the current
+one. A sleep request cancelled before its acknowledge is not a wake.
+
+Interrupts
+~~~~~~~~~~
+
+A bit of ``INT_STATUS`` is set whenever its event is counted, and writing 1 clears it. ``irq_o`` is registered
+and is high while any bit is set in both ``INT_STATUS`` and ``INT_MASK``.
+
+===  =================  ============================
+Bit  Name               Set by
+===  =================  ============================
+0    ROUTE_DROP         ``ROUTE_DROPS`` increment
+1    TIMEOUT            any ``TIMEOUTS`` increment
+2    LATE_RESPONSE      any ``LATE_RESPONSES`` increment
+3    DECODE_ERROR       any ``DECODE_ERRORS`` increment
+4    LIFETIME_DROP      any ``LIFETIME_DROPS`` increment
+===  =================  ============================
+
+Requests that meet
+------------------
+
+=====================================================  ===================================================================
+Case                                                   Outcome
+=====================================================  ===================================================================
+two AXI IDs of one initiator, same line                no order between them. For writes, each byte ends with one of the
+                                                       two values
+read and write of one ID, same line                    no order between them. The read returns the old or new value of
+                                                       each byte
+two writes of one ID, same line                        the second waits for the first's response, and memory ends with
+                                                       the second
+two reads of one ID, same line                         both sent at once, returned in AR order
+writes from two clusters to one line                   executed in the order they reach the target endpoint, which is
+                                                       free. Memory ends with the later arrival on every byte it writes
+response head and timeout sweep, same entry and cycle  the response wins. The entry is marked receiving and does not time
+                                                       out
+response after its entry timed out                     dropped, counted late. The burst already has SLVERR for that line
+APB write to RW register while traffic runs            takes effect from the next cycle for decisions not yet taken
+APB write to RWD register while traffic runs           PSLVERR, no effect
+RWD write on a drained node as a flit arrives          the write takes effect. The flit is routed with the old or new
+                                                       value, which is free. Software keeps links quiet while it
+                                                       reprograms
+``INT_STATUS`` clear and an event in one cycle          the bit stays set
+counter read and increment in one cycle                the read returns the count before or after, which is free
+``link_up_i`` falling with a flit on the pins           the flit is discarded
+two packets for one output VC                          one wins VC allocation and the other waits for its tail
+=====================================================  ===================================================================
+
+Errors
+------
+
+=======================================================  ==========================================================
+Case                                                     Outcome
+=======================================================  ==========================================================
+AXI address names an invalid or unreachable node         DECERR for the burst, counted, no packet
+response never arrives                                   SLVERR after the timeout, entry freed, counted
+response arrives after its timeout or from before reset  dropped with its data, counted late
+memory answers SLVERR or DECERR                          passed back in the response
+packet for a disabled port or an invalid destination     dropped whole at the router, counted, requester times out
+request older than ``LIFETIME`` at the target             dropped, counted, requester times out
+packet cut by a link going down                          ends with a poisoned tail, discarded at its endpoint,
+                                                         requester times out
+APB write to routing state while enabled or busy         PSLVERR, no effect
+APB access to an unmapped address                        PSLVERR, reads return zero
+reset                                                    every port drops ready and valid, all state is lost,
+                                                         registers return to reset values, link ports wait for
+                                                         link up
+=======================================================  ==========================================================

@@ -1,0 +1,287 @@
+Cluj-DFR microarchitecture
+==========================
+
+The node is one router (cj_router), eight endpoints (cj_endpoint), the register block (cj_regs) and the
+loopback register stage of port 31, all inside cj_dfr. The router is an input-queued wormhole router with
+per-VC credits, lookahead routing, separable allocation and a tiled crossbar whose column buffers only ever
+hold flits that already own a downstream credit. The endpoints turn AXI bursts into line-sized packets and
+back, and they do the ordering work that the network leaves out.
+
+Router units
+------------
+
+=================  =====================  ==================================================================
+Unit               Module                 Job
+=================  =====================  ==================================================================
+input port         cj_input_port          receive register, shared buffer, per-VC lists, head rewrite
+buffer memory      cj_bellow_mem          two single-port banks and a bellow, one write and one read a cycle
+route computation  cj_route_compute       output port at the next router, two cycles
+congestion, UGAL   cj_ugal                per-port estimates and the progressive re-evaluation
+VC allocator       cj_vc_alloc            output VC ownership
+switch allocator   cj_switch_alloc        one flit per input and per (row, output) each cycle
+crossbar           cj_crossbar            8 x 8 tiles of 4x4 subswitches with column buffers
+credit manager     cj_credit_mgr          per-VC credit counts against the downstream buffer
+output port        cj_output_port         transmit register, age update, idle timer and sleep handshake
+=================  =====================  ==================================================================
+
+Ports 0 to 7 are terminals, 8 to 22 are local links, 23 to 30 are local or global links with 512-flit
+buffers, and 31 is the loopback. Inside cj_dfr every port uses the link contract of the interface
+specification, so the router does not treat the endpoints or the loopback specially.
+
+Pipeline
+--------
+
+Cycle 1 is the head on the receive pins. On a minimal hop at zero load it is on the transmit pins in cycle 8.
+
+=====  ================  ======================================================================================
+Cycle  Stage             Work
+=====  ================  ======================================================================================
+1      link in           receive register (cj_input_port)
+2      buffer write      bank or bellow write, VC list append, head register load, route computation starts
+3      input pick        each input offers one VC to VC allocation and one to switch allocation, registered
+4      output pick       VC and switch grants, credit draw, column slot reservation
+5      buffer read       bank read, or forward from the bellow
+6      row bus           row bus, column buffer write
+7      column            column arbitration and read
+8      link out          transmit register (cj_output_port)
+=====  ================  ======================================================================================
+
+Route computation has two stages and its result is needed only when the head leaves in cycle 5, so it is
+off the critical path. A router that re-evaluates a progressive packet adds one cycle. The source router
+costs no more than a transit router, because the endpoint makes the route and UGAL decision before injection
+and hands over every head with its port already known.
+
+Flow control
+------------
+
+Every output port has a credit manager that counts, per VC, the flits sent and not yet credited against a
+downstream buffer of B flits. Each VC has one reserved flit and the rest, B - 6, is a shared pool. Each class
+may hold at most its cap of the pool (three quarters by default), so a blocked class can't starve the other.
+B follows the port role: 64 for local and loopback, 512 for global and ``eject_depth`` (40) for terminal ports.
+The cap comes from ``class_cap_global`` on a global port and from ``class_cap_local`` on local and loopback
+ports. On terminal ports we use a fixed cap of (``eject_depth`` - 6) / 2 = 17 per class, which splits the
+ejection pool evenly, so each class has 20 slots of its own and at least one terminal credit loop (16 flits).
+
+The allocator sees ``can_send`` per output VC, taken from the credit manager's registers. The flags are
+computed so that every flagged VC can draw in the same cycle without overdrawing the pool or a class cap,
+so the pool check reserves room for all VCs that might draw together. The input port keeps the same
+reserved-plus-pool bookkeeping for its own buffer and asserts that no arrival breaks it.
+
+The credit is drawn at the switch grant (cycle 4). A flit therefore enters a column buffer already owning its
+downstream slot, and column buffers always drain once the link is up and awake. The column slot itself is
+reserved at the same grant through ``col_free``. Credits come back one per cycle per port and are accepted
+while the port sleeps. While ``link_up`` is low the counts are held at zero used.
+
+Input port and buffer
+---------------------
+
+The input port keeps a shared buffer in cj_bellow_mem, per-VC linked lists through a side array
+(cj_rf_1r1w, holding the next pointer, tail bit and routing fields of each slot) and one free list per bank.
+The flits of each VC alternate banks (the k-th flit of a VC's queue goes to bank k mod 2, or to the other bank
+when that one is full), so reading one VC alternates too. Per-VC head registers stay loaded, so the next
+packet of a VC is the front candidate in the cycle after its predecessor's tail is granted.
+
+Toward the allocators the port shows one candidate per VC (``cand_o``). It is the front flit that has not been
+granted yet, with its output port (the head's lookahead, kept for the whole packet), its output VC (input VC
++ 1 on a global port), an age rank, its bank, and whether the VC already owns its output VC. When the flit
+behind it in the same packet is already buffered, ``second_valid``, ``second_tail`` and ``second_bank``
+describe it, which lets the switch allocator keep a VC streaming at one flit per cycle.
+
+When a head leaves, the port rewrites its lookahead with the port at the next router, its VC sideband with
+the output VC and its route state with the route computation's result. At buffer write the head's stamp is
+loaded with the free-running time base, and the output port later turns it into age. A packet whose output
+port is disabled, or whose route computation reports a drop, is never offered. Its slots are freed and
+credited, and ``drop_o`` pulses once for it.
+
+When ``link_up`` falls the port stops writing and crediting, and every VC whose last received flit was not a
+tail gets a poisoned tail. If the packet still has buffered flits, the synthetic tail is queued behind them
+without a slot. It goes through allocation like any tail, so the output VC it holds downstream is released.
+
+Bellow
+~~~~~~
+
+cj_bellow_mem has two single-port banks and a one-entry bellow. This is the address bellow of the TFP
+Micro-Supercomputer Chipset slides (Unbuffered Interleaved Cache, Effect of Address Bellow), used here for
+a buffer instead of a cache. Each cycle follows three rules:
+
+1. The read always gets its bank.
+2. An occupied bellow writes into its bank whenever the read does not use that bank.
+3. The incoming write goes to its bank if neither the read nor the bellow uses it, otherwise into the bellow
+   (which is empty by then or has just drained).
+
+The one case these rules can't resolve is a bellow that cannot drain because the read uses its bank, together
+with an incoming write for that same bank. The port sees it coming one cycle ahead, since the next write is
+already in its receive register, and asserts ``avoid_valid_o`` with that bank. The switch allocator then grants
+this input nothing in that bank for the next read. A read of a slot whose data is still in the bellow is
+forwarded from it, so every read returns the last data written to the slot.
+
+Here VC A streams out while flits w1 to w5 arrive, with reads and writes in phase on the banks:
+
+=====  =========  ===========  ===============  ===============  ============
+Cycle  Write      Read         Bank 0           Bank 1           Bellow after
+=====  =========  ===========  ===============  ===============  ============
+1      w1 (0)     A1 (0)       read A1          idle             w1
+2      w2 (1)     A2 (1)       write w1         read A2          w2
+3      w3 (0)     A3 (0)       read A3          write w2         w3
+4      w4 (0)     B1 (1)       write w3         read B1          w4
+5      w5 (1)     A4 (0)       read A4          write w5         w4
+6      none       A5 (1)       write w4         read A5          empty
+=====  =========  ===========  ===============  ===============  ============
+
+In cycle 3 the port knows that w4 needs bank 0 in cycle 4 while w3 will still sit in the bellow for bank 0.
+It asserts avoid for bank 0, so the allocator grants VC B, whose front flit is in bank 1, instead of A's next
+flit. In cycle 5 the bellow can't drain because A4 reads bank 0, but w5 goes straight to bank 1. Each write
+that waits in the bellow pulses ``conflict_o``, which feeds ``BELLOW_CONFLICTS``.
+
+Each bank holds half the buffer, 256 flits on ports 23 to 30 and 32 on the others. A flit goes to the other
+bank only when its own bank is full, so the alternation is broken only when the buffer is nearly full.
+
+Route computation
+-----------------
+
+cj_route_compute gives its result exactly two cycles after ``valid_i``. With ``here_i`` = 0 it computes the port
+at the router reached through ``out_port_i``, which is what the input port needs for lookahead. With
+``here_i`` = 1 it computes the port at this router, which is what the endpoint needs before injection. The
+steps are the ones in the interface specification. The first stage finds the router R' and the target
+group, and the second does the ``owner`` and ``localport`` lookups. The link offset (T - g' - 1) mod N is
+formed with a compare and an add, because N is programmable and we can't afford a modulo.
+
+Allocation
+----------
+
+VC and switch allocation are separable and input first, in two registered stages. Every stage puts
+non-speculative requests (flits of packets that already own their output VC) ahead of speculative ones
+(heads asking for VC allocation in the same cycle), then age rank, then round robin. Age only decides among
+equals.
+
+Input pick (cycle 3)
+   Each input offers one head to VC allocation, chosen among VCs whose candidate is a head, not yet
+   allocated, and whose output VC is neither held nor in flight. Each input also offers one VC to switch
+   allocation. Both picks are registered.
+
+Output pick (cycle 4)
+   Each output VC grants at most one head. For the switch, each (row, output) picks one of the row's four
+   inputs. A grant is final only if the output VC has ``can_send``, the column buffer of (row, output) has a
+   free slot and the flit's bank is not avoided. A speculative switch grant is final only if VC allocation
+   granted that same head in the same cycle.
+
+An output VC stays held from its VC grant until the final switch grant of its tail. A head whose output VC
+is held is never offered, neither to VC allocation nor speculatively to the switch. Here is why. Inputs 4 and
+5 share row 1. Input 5's packet owns output VC (12, 0) and its body waits for the switch. Input 4 has an
+older head for (12, 0). If that head could bid speculatively, it would win the row stage on age every cycle
+and be cancelled by VC allocation every cycle, and input 5's body would never move.
+
+A VC picked in cycle t is in flight in cycle t + 1. The input pick in t + 1 may then offer that VC's second
+flit (``second_*``), and it is cancelled if the first was not granted. A liveness assertion checks that an
+allocated VC whose next flit is present, with credit and column slot available, is granted within a bound.
+
+Crossbar
+--------
+
+The crossbar is an 8 x 8 array of 4x4 subswitches. Row r holds inputs 4r to 4r + 3 and column c outputs 4c
+to 4c + 3. An input drives its row bus in cycle 6 and the flit is written into the column buffer of (row,
+output), which holds ``column_depth`` (8) flits. Row bus and column registers load only on a grant.
+
+Each output numbers its grants in grant order, and several grants in one cycle are numbered in row order.
+The number travels with the flit, and the output drains its column buffers in that order. For example, if
+output 12 receives grants from inputs 13 (row 3) and 5 (row 1) in cycle 4 and from input 2 (row 0) in cycle
+5, the flits leave in the order 5, 13, 2. This keeps every output VC's packets whole and in order although
+they cross different rows. ``out_flit_o`` is the head of the next column buffer in that order, and the output
+port takes it whenever its ``ready_o`` is high. ``pending_o`` tells the output port that a flit for it is in the
+crossbar, which counts as busy for the idle timer.
+
+Output port and power
+---------------------
+
+cj_output_port loads the transmit register only with valid flits. On a head it adds (time - stamp) to the
+age, saturating, and clears the stamp. The stamp was taken when the head was written into the input buffer,
+so the age covers the buffer, the allocators, the crossbar and any wait in a column buffer for a waking link.
+
+The port is busy while any of its output VCs is held, a flit for it is in the crossbar or the transmit
+register, an allocation request names it, or a receive register holds a head for it. After ``IDLE_TIME``
+cycles without being busy it raises ``sleep_req``. Any busy cycle drops the request at once, and the packet
+is allocated and moved into the column buffers while the link wakes. The timer stays clear until request and
+acknowledge are both low again. ``ready_o`` toward the crossbar is high only with the link up and both
+handshake signals low. While the link is down the port takes flits from the crossbar and discards them.
+
+Every input port, output port, column-buffer group, allocator slice and endpoint section sits behind its
+own cj_clock_gate, enabled by pending work plus one cycle of look-ahead from a receive valid. The 256
+column-buffer gates sit behind one parent gate per output. Counters and configuration registers are written
+only on an event, and sleep time is measured from one free-running time base and a per-port entry stamp
+rather than by per-cycle counters. SRAM chip enables are low except on an access.
+
+Endpoint
+--------
+
+Each cj_endpoint has a request side facing the cluster's initiator port, a target side facing its memory
+port and a network interface on terminal port k.
+
+Request side and tracking table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cj_ep_request splits each burst into line requests and gives each a tracking-table entry before it is sent.
+The table has 512 entries. Its index is the tag index, and each entry owns one slot of the reorder buffer,
+so response space is reserved at issue and the response class always sinks. Entries come from a free FIFO,
+and while the FIFO is empty after reset a never-used counter hands out fresh indices, so we don't need an
+initialization sweep. Each allocation bumps the entry's 7-bit generation.
+
+Per AXI ID and direction, entries form a linked list in issue order. The list gives the order in which
+responses are returned and lets a burst be followed from line to line.
+
+A counting filter of 64 buckets, indexed by a hash of (ID, line), holds back a write line request while an
+older write of the same ID to the same line is outstanding. A bucket counts up at issue and down when the
+write completes, so a false match only delays.
+
+Timeouts
+~~~~~~~~
+
+A sweep pointer visits one entry per cycle, 512 cycles for the whole table, and compares the entry's issue
+epoch with an epoch counter. An entry found old enough completes with SLVERR and is freed. That is where the
+timeout window of TIMEOUT to TIMEOUT + 1024 cycles comes from.
+
+When a response head is accepted and its incarnation and generation match a waiting entry, the entry is
+marked receiving. The sweep skips receiving entries, so a response is never split between two owners. If the
+head is accepted in the cycle the sweep visits its entry, the head wins. A packet that ends in a poisoned
+tail puts its entry back to waiting, and it times out in the normal way.
+
+Reorder buffer
+~~~~~~~~~~~~~~
+
+cj_ep_reorder writes response data into the entry's slot, two 256-bit words per line in a two-bank bellow
+memory (cj_bellow_mem), at line rate. A burst becomes ready when all its lines are complete and its first line
+heads its ID's list. Ready read bursts go on one queue and ready write bursts on another, so nothing searches
+the table and R backpressure never holds B back. R returns one burst at a time, one beat per cycle, following
+the list from line to line until RLAST. B carries the worst response of the burst's lines.
+
+Take read burst X of ID 1 over lines e1 and e2, and burst Y of ID 2 over line f1, with responses arriving
+e1, f1, e2. Y becomes ready first and is returned. X becomes ready only when e2 completes, and is then returned
+whole.
+
+Target side
+~~~~~~~~~~~
+
+cj_ep_target takes a request packet from the network only when a target-table entry (64) is free, checks
+its age against ``LIFETIME`` and issues it on the memory port with the entry index as AXI ID. A second counting
+filter keyed by line hash holds a write while an older write to the same line is outstanding on the memory
+port. The response packet goes back to the request's source with its tag.
+
+Network interface
+~~~~~~~~~~~~~~~~~
+
+The interface makes the source route and UGAL decision for every packet it injects, using cj_route_compute
+with ``here_i`` = 1 and the registered congestion broadcast. Requests are injected on VC 0 and responses on VC 3,
+interleaved flit by flit, each flit checking its own VC's credit. Staging is separate per class, so a request
+stalled for credits never holds a response back. On ejection, flits are reassembled per VC, because VCs
+interleave on the terminal link. Whole request packets go to the target side and response flits to the
+reorder buffer.
+
+Loopback and registers
+----------------------
+
+Port 31's output feeds its input through one register stage. On a head it swaps src and dst and sets the
+lookahead from the new destination, which is the issuing terminal's port, so a packet never enters port 31
+twice. Only terminals of the same router can reach it.
+
+cj_regs decodes APB, holds the configuration and drives ``router_cfg_t`` to the router and endpoints. It
+accepts routing-state writes only while ``ENABLE`` is 0 and the drained status is high. Event counters sit in
+cj_regs and count the event pulses of the units.

@@ -1,0 +1,96 @@
+// One-read one-write register file wrapper.
+// The array is split into banks of at most MacroBits so that synthesis never
+// sees one memory above its size limit. Every bank is read combinationally and
+// the selected word is registered, so the caller sees one read port.
+module cj_rf_1r1w #(
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 16,
+    parameter int unsigned MacroBits = 4096,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] waddr_i,
+    input  logic [    Width-1:0] wdata_i,
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // Rows per bank are a power of two unless one bank holds everything
+  localparam int unsigned MaxRows = (MacroBits / Width > 0) ? MacroBits / Width : 1;
+  localparam int unsigned RowWidth = ($clog2(MaxRows + 1) > 2) ? $clog2(MaxRows + 1) - 1 : 1;
+  localparam int unsigned BankRows = (Depth <= MaxRows) ? Depth : (1 << RowWidth);
+  localparam int unsigned Banks = (Depth + BankRows - 1) / BankRows;
+
+  logic [Banks-1:0][Width-1:0] bank_word;
+  logic [Width-1:0]            rdata_q;
+
+  if (Banks == 1) begin : g_single
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    assign bank_word[0] = mem_q[raddr_i];
+
+    // A read of the address written in the same cycle returns the old word
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= bank_word[0];
+      end
+    end
+  end else begin : g_banked
+    localparam int unsigned SelectWidth = AddrWidth - RowWidth;
+
+    logic [SelectWidth-1:0] write_bank;
+    logic [SelectWidth-1:0] read_bank;
+
+    assign write_bank = waddr_i[AddrWidth-1:RowWidth];
+    assign read_bank  = raddr_i[AddrWidth-1:RowWidth];
+
+    for (genvar b = 0; b < Banks; b++) begin : g_bank
+      localparam int unsigned Rows = (Depth - b * BankRows < BankRows) ? Depth - b * BankRows : BankRows;
+      localparam int unsigned BankRowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+      logic [BankRowWidth-1:0] write_row;
+      logic [BankRowWidth-1:0] read_row;
+      logic [       Width-1:0] mem_q     [Rows];
+
+      // The last bank can be shorter, so the row index is cut to its size
+      assign write_row = BankRowWidth'(waddr_i[RowWidth-1:0]);
+      assign read_row  = BankRowWidth'(raddr_i[RowWidth-1:0]);
+
+      always_ff @(posedge clk_i) begin
+        if (we_i && write_bank == SelectWidth'(b)) begin
+          mem_q[write_row] <= wdata_i;
+        end
+      end
+
+      assign bank_word[b] = mem_q[read_row];
+    end
+
+    // A read of the address written in the same cycle returns the old word
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= bank_word[read_bank];
+      end
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  a_waddr_in_range :
+  assert property (we_i |-> 32'(waddr_i) < Depth);
+  a_raddr_in_range :
+  assert property (re_i |-> 32'(raddr_i) < Depth);
+`endif
+
+endmodule

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Elaborates the shipped builds in Yosys and fails on latches, logic loops and bad drivers
+set -euo pipefail
+out=${1:?usage: elab.sh build-folder}
+export TMPDIR=/tmp
+
+command -v yosys > /dev/null || { echo "elab: yosys not found"; exit 1; }
+[ -s rtl/builds.txt ] || { echo "elab: rtl/builds.txt missing or empty"; exit 1; }
+mkdir -p "$out"
+
+# Common leaf cells are elaborated inside the larger builds, or alone while none exists
+leaves=" cj_sram_sp cj_rf_1r1w cj_clock_gate cj_reset_sync cj_fifo cj_skid cj_rr_arb cj_age_arb "
+mapfile -t all < <(grep -Ev '^\s*(#|$)' rtl/builds.txt)
+builds=()
+for build in "${all[@]}"; do
+  [[ $leaves == *" ${build##*:} "* ]] || builds+=("$build")
+done
+[ ${#builds[@]} -gt 0 ] || builds=("${all[@]}")
+
+# SYNTHESIS stays undefined, so memories elaborate as their flop models and the
+# clock gate as its latch model. Assertions and the clocking blocks that go with
+# them are skipped because read_slang cannot synthesize concurrent SVA. Hierarchy
+# is kept so the clock-gate latch can be told apart by its module name.
+status=0
+for build in "${builds[@]}"; do
+  list=${build%%:*}
+  top=${build##*:}
+  log=$out/$top.log
+  if [ ! -f "$list" ]; then
+    echo "FAIL elab $top (no file list $list)"
+    status=1
+    continue
+  fi
+  yosys -q -l "$log" -p "read_slang --best-effort-hierarchy -U SYNTHESIS --ignore-assertions --ignore-timing -f $list --top $top; \
+      hierarchy -check -top $top; proc; \
+      select -assert-none t:\$*latch* cj_clock_gate*/* %d; \
+      flatten; opt_clean; check -assert" > /dev/null 2>&1 || true
+
+  # Every step must have run, and neither slang nor the check may report anything
+  if grep -q 'Build succeeded: 0 errors, 0 warnings' "$log" && grep -q 'Executing CHECK pass' "$log" \
+      && grep -q 'Found and reported 0 problems' "$log" && ! grep -q '^ERROR' "$log"; then
+    echo "PASS elab $top"
+  else
+    echo "FAIL elab $top (see $log)"
+    status=1
+  fi
+done
+exit $status

@@ -1,0 +1,194 @@
+#!/usr/bin/env bash
+# One-line RTL faults: draw rows into dv/mutants.tsv, or run every row against its test
+#   scripts/mutants.sh draw N FILE_GLOB...
+#   scripts/mutants.sh run [build-folder]
+set -euo pipefail
+table=dv/mutants.tsv
+
+# Fault for one line, tried in this fixed order from a start picked by the row number.
+# Prints the mutated line, or nothing when no operator applies.
+pick_fault() {
+  python3 - "$1" "$2" << 'PY'
+import re, sys
+text, start = sys.argv[1], int(sys.argv[2])
+def swap_ternary(s):
+    m = re.search(r'\?\s*([^?:;]+?)\s*:\s*([^?:;]+?)\s*;', s)
+    return s[:m.start()] + '? ' + m.group(2) + ' : ' + m.group(1) + ';' + s[m.end():] if m else s
+def bump_constant(s):
+    m = re.search(r"(?<![\w'$])(\d+)(?![\w'])", s)
+    return s[:m.start()] + str(int(m.group(1)) + 1) + s[m.end():] if m else s
+def flip_bit_literal(s):
+    m = re.search(r"1'b([01])", s)
+    return s[:m.start()] + "1'b" + str(1 - int(m.group(1))) + s[m.end():] if m else s
+def shift_index(s):
+    m = re.search(r'\[(\d+)\]', s)
+    if not m:
+        return s
+    value = int(m.group(1))
+    return s[:m.start()] + '[' + str(value - 1 if value else 1) + ']' + s[m.end():]
+operators = [
+    lambda s: s.replace('==', '!=', 1),
+    lambda s: s.replace('!=', '==', 1),
+    lambda s: s.replace('&&', '||', 1),
+    lambda s: s.replace('||', '&&', 1),
+    lambda s: re.sub(r'(?<=[\w)\]] )<(?=\s)', '<=', s, 1),
+    lambda s: re.sub(r'~(?=[\w(])', '', s, 1),
+    lambda s: re.sub(r'!(?=[\w(])', '', s, 1),
+    swap_ternary,
+    flip_bit_literal,
+    bump_constant,
+    shift_index,
+    lambda s: re.sub(r'(?<=\s)\+(?=\s)', '-', s, 1),
+    lambda s: re.sub(r'(?<=\s)&(?=\s)', '|', s, 1),
+]
+for step in range(len(operators)):
+    mutated = operators[(start + step) % len(operators)](text)
+    if mutated != text:
+        print(mutated)
+        break
+PY
+}
+
+# Lines worth mutating, as file<TAB>line<TAB>kind<TAB>text. Assertions, macro wrappers,
+# generate conditions, declarations and instances are left out. Conditions and state updates count as control logic.
+candidates() {
+  awk -v OFS='\t' '
+    FNR == 1 { skip = 0 }
+    /`ifn?def SYNTHESIS/ { skip = 1 }
+    skip && /`(else|endif)/ { skip = 0; next }
+    skip || /begin : / { next }
+    {
+      text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]*\/\/.*$/, "", text)
+      if (text ~ /^(if|else if) \(/ || text ~ /^assign / || text ~ /^[A-Za-z_][][A-Za-z_0-9.]* *(<=|=) .*;$/) {
+        control = (text ~ /(^if|^else if|\?|==|!=|&&|\|\||_q <=)/)
+        print FILENAME, FNR, (control ? "control" : "data"), text
+      }
+    }
+  ' "$@"
+}
+
+draw() {
+  local count=$1
+  shift
+  local files=()
+  for pattern in "$@"; do
+    for file in $pattern; do
+      [ -f "$file" ] || { echo "mutants: no file $file"; exit 1; }
+      files+=("$file")
+    done
+  done
+  if [ ! -f "$table" ]; then
+    {
+      echo "# Deliberate one-line RTL bugs (mutants). The named test must catch each one."
+      echo "# scripts/mutants.sh run applies every row to a copy of the repository, never to the tree."
+      printf 'id\tfile\tline\told\tnew\ttest\n'
+    } > "$table"
+  fi
+
+  # Draw without repeating a line already in the table
+  local pool
+  pool=$(mktemp)
+  candidates "${files[@]}" | while IFS=$'\t' read -r file line kind text; do
+    grep -q "^[^#]*	$file	$line	" "$table" || printf '%s\t%s\t%s\t%s\n' "$file" "$line" "$kind" "$text"
+  done > "$pool"
+  local half=$(((count + 1) / 2))
+  local next
+  next=$(awk -F'\t' '/^M[0-9]+\t/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+  for kind in control data; do
+    local wanted=$half
+    [ "$kind" = data ] && wanted=$((count - half))
+    grep -P "\t$kind\t" "$pool" | shuf --random-source=<(yes cluj-dfr-mutants) > "$pool.drawn" || true
+    while [ "$wanted" -gt 0 ] && IFS=$'\t' read -r file line _ text; do
+      local mutated module test
+      mutated=$(pick_fault "$text" "$next")
+      [ -n "$mutated" ] || continue
+      module=$(basename "$file" .sv)
+      test=$(grep -rlw --include='*.sv' "$module" dv | sort | head -n 1 | xargs -r dirname | xargs -r basename)
+      printf 'M%03d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$text" "$mutated" "${test:--}" >> "$table"
+      echo "added M$(printf '%03d' "$next") $file:$line ($kind)"
+      next=$((next + 1))
+      wanted=$((wanted - 1))
+    done < "$pool.drawn"
+  done
+  rm -f "$pool" "$pool.drawn"
+}
+
+run() {
+  local out=${1:-build/mutants}
+  [ -f "$table" ] || { echo "mutants: no $table"; exit 1; }
+  mkdir -p "$out"
+  out=$(cd "$out" && pwd)
+  local copy=$out/tree root
+  root=$(pwd)
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git --exclude="./${out#"$root"/}" -cf - . | tar -C "$copy" -xf -
+
+  # Each test must pass on the unchanged copy, or its kills mean nothing
+  local -A baseline=()
+  local killed=0 survived=0 broken=0 other=0
+  while IFS=$'\t' read -r id file line old new test; do
+    [[ $id =~ ^M[0-9]+$ ]] || continue
+    if [ -z "${baseline[$test]:-}" ]; then
+      if (cd "$copy" && scripts/run_tests.sh "$out/base" 1 1 "$test" > "$out/base-$test.log" 2>&1); then
+        baseline[$test]=pass
+      else
+        baseline[$test]=fail
+      fi
+    fi
+
+    local result
+    cp "$root/$file" "$copy/$file"
+    if [ "${baseline[$test]}" != pass ]; then
+      result="baseline-fail"
+    elif ! OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
+        if ($. == $ENV{LINE}) {
+          my ($indent, $body) = /^(\s*)(.*?)\s*$/;
+          (my $code = $body) =~ s/\s*\/\/.*$//;
+          $code eq $ENV{OLD} or exit 3;
+          $_ = $indent . $ENV{NEW} . "\n";
+        }
+        print;' "$copy/$file"; then
+      result="line-gone"
+    else
+      rm -rf "$out/runs/$id"
+      (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true
+      if grep -q '(build' "$out/$id.log"; then
+        result="no-build"
+      elif grep -q '^FAIL' "$out/$id.log"; then
+        result="killed"
+      elif grep -q '^PASS' "$out/$id.log"; then
+        result="survived"
+      else
+        result="no-run"
+      fi
+    fi
+    cp "$root/$file" "$copy/$file"
+
+    case $result in
+      killed) killed=$((killed + 1)) ;;
+      survived) survived=$((survived + 1)) ;;
+      no-build) broken=$((broken + 1)) ;;
+      *) other=$((other + 1)) ;;
+    esac
+    printf '%s\t%s\t%s:%s\t%s\n' "$result" "$id" "$file" "$line" "$test"
+  done < "$table"
+
+  echo "$killed killed, $survived survived, $broken no-build, $other not run"
+  [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
+}
+
+case ${1:-} in
+  draw)
+    shift
+    [ $# -ge 2 ] || { echo "usage: mutants.sh draw N FILE_GLOB..."; exit 1; }
+    draw "$@"
+    ;;
+  run)
+    shift
+    run "$@"
+    ;;
+  *)
+    run "$@"
+    ;;
+esac
