@@ -1,0 +1,79 @@
+// Allocator unit testbench at a small and at the product size
+module tb;
+  import cj_pkg::*;
+
+  localparam cfg_t SmallCfg = '{
+      num_ports: 8,
+      num_vcs: 6,
+      num_terminals: 2,
+      deep_first: 6,
+      deep_last: 6,
+      loop_port: 7,
+      shallow_depth: 64,
+      deep_depth: 512,
+      eject_depth: 40,
+      column_depth: 8,
+      subswitch: 4,
+      track_entries: 512,
+      reorder_lines: 512,
+      target_entries: 64,
+      filter_buckets: 64,
+      macro_bits: 4096
+  };
+
+  logic clk;
+  logic rst_n;
+  logic start_small;
+  logic start_full;
+  logic done_small;
+  logic done_full;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  alloc_env #(
+      .Cfg(SmallCfg)
+  ) u_small (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(start_small),
+      .done_o (done_small)
+  );
+
+  alloc_env #(
+      .Cfg(DefaultCfg)
+  ) u_full (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(start_full),
+      .done_o (done_full)
+  );
+
+  initial begin
+    start_small = 1'b0;
+    start_full = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    if ($test$plusargs("full")) begin
+      start_full = 1'b1;
+      wait (done_full);
+    end else begin
+      start_small = 1'b1;
+      wait (done_small);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 200000;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

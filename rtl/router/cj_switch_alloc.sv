@@ -1,0 +1,239 @@
+// Speculative switch allocator, input first, in two registered stages.
+// Each input registers one pick (cj_sa_input_pick). In the next cycle each row of
+// four inputs grants every output to at most one of its inputs, non-speculative
+// first, then by rank and round robin, and only with a credit, a column slot and
+// a bank the input port can read. A speculative grant stands only when VC
+// allocation grants the same head in that cycle.
+module cj_switch_alloc #(
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    localparam int unsigned NumPorts = Cfg.num_ports,
+    localparam int unsigned NumVcs = Cfg.num_vcs,
+    localparam int unsigned NumRows = NumPorts / Cfg.subswitch
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  cj_pkg::vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] cand_i,
+    input  logic                [NumPorts-1:0]               avoid_valid_i,
+    input  logic                [NumPorts-1:0]               avoid_bank_i,
+    input  logic                [NumPorts-1:0][  NumVcs-1:0] can_send_i,
+    input  logic                [ NumRows-1:0][NumPorts-1:0] col_free_i,
+    input  logic                [NumPorts-1:0][  NumVcs-1:0] held_i,
+    input  cj_pkg::in_grant_t   [NumPorts-1:0]               va_offer_i,
+    input  cj_pkg::in_grant_t   [NumPorts-1:0]               va_grant_i,
+    output cj_pkg::in_grant_t   [NumPorts-1:0]               sa_grant_o,
+    output cj_pkg::xbar_grant_t [ NumRows-1:0][NumPorts-1:0] xbar_grant_o,
+    output logic                [NumPorts-1:0][  NumVcs-1:0] draw_o,
+    output logic                [NumPorts-1:0][  NumVcs-1:0] release_o
+);
+
+  import cj_pkg::*;
+
+  localparam int unsigned Subswitch = Cfg.subswitch;
+  localparam int unsigned PortIndexWidth = $clog2(NumPorts);
+  localparam int unsigned OffsetWidth = $bits(xbar_grant_t) - 1;
+
+  logic     [NumPorts-1:0]                pick_valid;
+  logic     [NumPorts-1:0]                pick_spec;
+  logic     [NumPorts-1:0][  VcWidth-1:0] pick_vc;
+  logic     [NumPorts-1:0][PortWidth-1:0] pick_port;
+  logic     [NumPorts-1:0][  VcWidth-1:0] pick_out_vc;
+  logic     [NumPorts-1:0][RankWidth-1:0] pick_rank;
+  vc_cand_t [NumPorts-1:0]                front;
+  logic     [NumPorts-1:0]                request;
+  logic     [NumPorts-1:0]                granted;
+
+  // Input pick and request check
+  for (genvar i = 0; i < NumPorts; i++) begin : g_input
+    localparam int unsigned Row = i / Subswitch;
+
+    logic                      flit_ok;
+    logic                      target_ok;
+    logic [PortIndexWidth-1:0] port;
+
+    cj_sa_input_pick #(
+        .Cfg(Cfg)
+    ) u_pick (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cand_i       (cand_i[i]),
+        .avoid_valid_i(avoid_valid_i[i]),
+        .avoid_bank_i (avoid_bank_i[i]),
+        .can_send_i   (can_send_i),
+        .col_free_i   (col_free_i[Row]),
+        .offer_i      (va_offer_i[i]),
+        .grant_i      (sa_grant_o[i]),
+        .pick_valid_o (pick_valid[i]),
+        .pick_spec_o  (pick_spec[i]),
+        .pick_vc_o    (pick_vc[i]),
+        .pick_port_o  (pick_port[i]),
+        .pick_out_vc_o(pick_out_vc[i]),
+        .pick_rank_o  (pick_rank[i])
+    );
+
+    // The picked VC may have moved on since the pick, so the flit to send is
+    // whatever is at its front now. A packet change shows as a head that is
+    // not allocated and fails the check.
+    assign front[i] = cand_i[i][pick_vc[i]];
+    assign port = pick_port[i][PortIndexWidth-1:0];
+    assign target_ok = 32'(pick_port[i]) < NumPorts && 32'(pick_out_vc[i]) < NumVcs;
+
+    always_comb begin
+      if (pick_spec[i]) begin
+        flit_ok = front[i].valid && front[i].head && !front[i].allocated && !held_i[port][pick_out_vc[i]];
+      end else begin
+        flit_ok = front[i].valid && front[i].allocated;
+      end
+    end
+
+    assign request[i] = pick_valid[i] && flit_ok && target_ok && can_send_i[port][pick_out_vc[i]]
+        && col_free_i[Row][port] && !(avoid_valid_i[i] && avoid_bank_i[i] == front[i].bank);
+  end
+
+  // Output pick per row and output
+  logic [NumRows-1:0][NumPorts-1:0][Subswitch-1:0] final_grant;
+
+  for (genvar r = 0; r < NumRows; r++) begin : g_row
+    logic [Subswitch-1:0]                nonspec;
+    logic [Subswitch-1:0][RankWidth-1:0] rank;
+
+    for (genvar k = 0; k < Subswitch; k++) begin : g_member
+      assign nonspec[k] = !pick_spec[r*Subswitch+k];
+      assign rank[k] = pick_rank[r*Subswitch+k];
+    end
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_output
+      logic [  Subswitch-1:0] row_request;
+      logic [  Subswitch-1:0] row_grant;
+      logic [OffsetWidth-1:0] row_index;
+      logic                   row_valid;
+
+      for (genvar k = 0; k < Subswitch; k++) begin : g_member
+        localparam int unsigned Input = r * Subswitch + k;
+
+        assign row_request[k] = request[Input] && pick_port[Input] == PortWidth'(o);
+        assign final_grant[r][o][k] = row_grant[k]
+            && (!pick_spec[Input] || (va_grant_i[Input].valid && va_grant_i[Input].vc == pick_vc[Input]));
+      end
+
+      cj_age_arb #(
+          .N(Subswitch)
+      ) u_pick (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .req_i        (row_request),
+          .nonspec_i    (nonspec),
+          .rank_i       (rank),
+          .advance_i    (final_grant[r][o] != '0),
+          .grant_o      (row_grant),
+          .grant_index_o(row_index),
+          .valid_o      (row_valid)
+      );
+
+      assign xbar_grant_o[r][o].valid  = row_valid && final_grant[r][o] != '0;
+      assign xbar_grant_o[r][o].offset = row_index;
+    end
+  end
+
+  // Grants to inputs
+  for (genvar i = 0; i < NumPorts; i++) begin : g_grant
+    localparam int unsigned Row = i / Subswitch;
+    localparam int unsigned Member = i % Subswitch;
+
+    logic [NumPorts-1:0] by_output;
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_output
+      assign by_output[o] = final_grant[Row][o][Member];
+    end
+
+    assign granted[i] = by_output != '0;
+    assign sa_grant_o[i].valid = granted[i];
+    assign sa_grant_o[i].vc = pick_vc[i];
+  end
+
+  // Credit draws and released output VCs
+  for (genvar o = 0; o < NumPorts; o++) begin : g_draw
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      logic [NumPorts-1:0] sends;
+      logic [NumPorts-1:0] ends;
+
+      for (genvar i = 0; i < NumPorts; i++) begin : g_input
+        assign sends[i] = granted[i] && pick_port[i] == PortWidth'(o) && pick_out_vc[i] == VcWidth'(v);
+        assign ends[i] = sends[i] && front[i].tail;
+      end
+
+      assign draw_o[o][v] = sends != '0;
+      assign release_o[o][v] = ends != '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // An allocated VC whose front flit has a credit, a column slot and a
+  // readable bank in every cycle is granted within this many cycles. It covers
+  // the urgency wait, the urgent VCs ahead of it in its input, and its turn in
+  // the row.
+  localparam int unsigned LivenessCycles = 64;
+
+  for (genvar r = 0; r < NumRows; r++) begin : g_check_row
+    for (genvar o = 0; o < NumPorts; o++) begin : g_check_output
+      a_one_grant_per_row_output :
+      assert property ($onehot0(final_grant[r][o]));
+      a_column_free :
+      assert property (xbar_grant_o[r][o].valid |-> col_free_i[r][o]);
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_check_draw
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_one_draw_per_vc :
+      assert property ($onehot0(g_draw[o].g_vc[v].sends));
+      a_draw_needs_credit :
+      assert property (draw_o[o][v] |-> can_send_i[o][v]);
+    end
+  end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_check_input
+    localparam int unsigned Row = i / Subswitch;
+
+    a_grant_implies_request :
+    assert property (granted[i] |-> request[i]);
+    a_avoided_bank :
+    assert property (granted[i] && avoid_valid_i[i] |-> front[i].bank != avoid_bank_i[i]);
+    a_spec_needs_va :
+    assert property (granted[i] && pick_spec[i] |-> va_grant_i[i].valid && va_grant_i[i].vc == pick_vc[i]);
+    a_nonspec_holds_vc :
+    assert property (granted[i] && !pick_spec[i] |-> held_i[pick_port[i][PortIndexWidth-1:0]][pick_out_vc[i]]);
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_check_vc
+      /* verilator lint_off UNUSEDSIGNAL */  // the check needs only the target and bank of the front flit
+      vc_cand_t       cand;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic           ready;
+      logic     [7:0] starved_q;
+
+      assign cand = cand_i[i][v];
+      assign ready = cand.valid && cand.allocated && 32'(cand.port) < NumPorts
+          && can_send_i[cand.port[PortIndexWidth-1:0]][cand.out_vc]
+          && col_free_i[Row][cand.port[PortIndexWidth-1:0]]
+          && !(avoid_valid_i[i] && avoid_bank_i[i] == cand.bank);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          starved_q <= '0;
+        end else if (!ready || (granted[i] && pick_vc[i] == VcWidth'(v))) begin
+          starved_q <= '0;
+        end else if (starved_q != '1) begin
+          starved_q <= starved_q + 1'b1;
+        end
+      end
+
+      a_liveness :
+      assert property (starved_q < 8'(LivenessCycles));
+    end
+  end
+`endif
+
+endmodule
