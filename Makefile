@@ -5,7 +5,10 @@ export TMPDIR := /tmp
 BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
-TESTS ?= $(notdir $(patsubst %/,%,$(dir $(shell find dv -name test.f | sort))))
+ALL_TESTS := $(notdir $(patsubst %/,%,$(dir $(shell find dv -name test.f | sort))))
+# Product-size builds take 10 to 40 minutes of compile each, so they run outside CI
+PRODUCT_TESTS := $(shell grep -Ev '^\s*(\#|$$)' dv/product_tests.txt 2>/dev/null)
+TESTS ?= $(filter-out $(PRODUCT_TESTS),$(ALL_TESTS))
 
 # Shipped builds as file-list:top pairs
 LINT_BUILDS := $(shell cat rtl/builds.txt 2>/dev/null)
@@ -13,7 +16,7 @@ LINT_BUILDS := $(shell cat rtl/builds.txt 2>/dev/null)
 VERILATOR_LINT := verilator --lint-only -Wall --timing
 SLANG := slang --error-limit=50
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all lint test test-product elab model mutants clean
 
 all: lint test elab
 
@@ -27,6 +30,9 @@ lint:
 
 test:
 	@scripts/run_tests.sh $(BUILD)/tests $(JOBS) $(SEED) $(TESTS)
+
+test-product:
+	@scripts/run_tests.sh $(BUILD)/tests 2 $(SEED) $(PRODUCT_TESTS)
 
 elab:
 	@scripts/elab.sh $(BUILD)/elab

@@ -204,11 +204,17 @@ is allocated and moved into the column buffers while the link wakes. The timer s
 acknowledge are both low again. ``ready_o`` toward the crossbar is high only with the link up and both
 handshake signals low. While the link is down the port takes flits from the crossbar and discards them.
 
-Every input port, output port, column-buffer group, allocator slice and endpoint section sits behind its
-own cj_clock_gate, enabled by pending work plus one cycle of look-ahead from a receive valid. The 256
-column-buffer gates sit behind one parent gate per output. Counters and configuration registers are written
-only on an event, and sleep time is measured from one free-running time base and a per-port entry stamp
-rather than by per-cycle counters. SRAM chip enables are low except on an access.
+Each of the 256 column buffers sits behind its own cj_clock_gate, enabled while it has a grant in flight or
+a flit to pop, and the eight gates of one output sit behind a parent gate. Both gates are held open during
+reset, so a reset that is asserted from time zero without an edge still reaches the flops behind them. The
+other units do not have clock gates yet (see the known issues in the README). Their pipeline and datapath
+registers load only with valid data, configuration registers load only on an APB write and event counters
+only on an increment. SRAM chip enables are low except on an access.
+
+A link guard sits between the crossbar and each output port. While the link is down it takes flits from the
+crossbar and discards them without charging the credit manager. When the link comes back up in the middle of
+a packet that was granted while it was down, it keeps discarding that packet's remaining flits, so no
+headless body and no uncounted flit reaches the new link.
 
 Endpoint
 --------

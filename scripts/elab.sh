@@ -31,7 +31,7 @@ for build in "${builds[@]}"; do
     status=1
     continue
   fi
-  yosys -q -l "$log" -p "read_slang --best-effort-hierarchy -U SYNTHESIS --ignore-assertions --ignore-timing -f $list --top $top; \
+  yosys -q -l "$log" -p "read_slang --best-effort-hierarchy --unroll-limit=100000 -U SYNTHESIS --ignore-assertions --ignore-timing -f $list --top $top; \
       hierarchy -check -top $top; proc; \
       select -assert-none t:\$*latch* cj_clock_gate*/* %d; \
       flatten; opt_clean; check -assert" > /dev/null 2>&1 || true

@@ -103,7 +103,7 @@ draw() {
       mutated=$(pick_fault "$text" "$next")
       [ -n "$mutated" ] || continue
       module=$(basename "$file" .sv)
-      test=$(grep -rlw --include='*.sv' "$module" dv | sort | head -n 1 | xargs -r dirname | xargs -r basename)
+      test=$(grep -rlw --include="*.sv" "$module" dv | sort | head -n 1 | xargs -r dirname | xargs -r basename || true)
       printf 'M%03d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$text" "$mutated" "${test:--}" >> "$table"
       echo "added M$(printf '%03d' "$next") $file:$line ($kind)"
       next=$((next + 1))
@@ -155,6 +155,8 @@ run() {
       (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true
       if grep -q '(build' "$out/$id.log"; then
         result="no-build"
+      elif grep -q 'wall-clock timeout' "$out/$id.log"; then
+        result="timeout"
       elif grep -q '^FAIL' "$out/$id.log"; then
         result="killed"
       elif grep -q '^PASS' "$out/$id.log"; then

@@ -21,9 +21,12 @@ run_one() {
   for line in "${args[@]}"; do
     local log=$work/run$index.log
     # shellcheck disable=SC2086
-    if timeout 1200 "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1 \
-        && grep -q '^TEST PASSED' "$log" && ! grep -Eq '%Error|%Fatal|Assertion failed' "$log"; then
+    local status=0
+    timeout 1200 "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1 || status=$?
+    if [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -Eq '%Error|%Fatal|Assertion failed' "$log"; then
       echo "PASS $name $line"
+    elif [ "$status" -eq 124 ]; then
+      echo "FAIL $name $line (wall-clock timeout, see $log)"
     else
       echo "FAIL $name $line (see $log)"
     fi

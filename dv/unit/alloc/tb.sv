@@ -42,6 +42,8 @@ module tb;
       .done_o (done_small)
   );
 
+  // The product size takes long to compile, so it is a separate build
+`ifdef CJ_PRODUCT
   alloc_env #(
       .Cfg(DefaultCfg)
   ) u_full (
@@ -50,6 +52,9 @@ module tb;
       .start_i(start_full),
       .done_o (done_full)
   );
+`else
+  assign done_full = 1'b0;
+`endif
 
   initial begin
     start_small = 1'b0;
@@ -59,6 +64,9 @@ module tb;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     if ($test$plusargs("full")) begin
+`ifndef CJ_PRODUCT
+      $fatal(1, "+full needs a build with CJ_PRODUCT defined");
+`endif
       start_full = 1'b1;
       wait (done_full);
     end else begin

@@ -1,0 +1,98 @@
+// Packets, link settings and monitor hooks shared by the link models
+package cj_link_pkg;
+  import cj_pkg::*;
+
+  localparam int MaxPorts = 32;
+  localparam int MaxVcs = 8;
+
+  class cj_packet;
+    int id;
+    int in_port;
+    int in_vc;
+    flit_t flits[$];
+    head_t head;
+
+    function new(int id);
+      this.id = id;
+    endfunction
+
+    function int length();
+      return flits.size();
+    endfunction
+  endclass
+
+  class cj_link_setting;
+    int depth;
+    int pool_cap[2];
+    int num_vcs;
+    int cable_delay;
+    int credit_delay;
+    int send_percent;
+    int release_percent;
+    int hold_cycles;
+    int ack_delay_max;
+    int wake_latency;
+    bit wake_worst;
+    bit paused;
+
+    // Downstream buffer behind the transmit side
+    int out_depth;
+    int out_pool_cap[2];
+
+    function new();
+      num_vcs = 6;
+      depth = 64;
+      pool_cap = '{43, 43};
+      out_depth = 64;
+      out_pool_cap = '{43, 43};
+      cable_delay = 0;
+      credit_delay = 0;
+      send_percent = 100;
+      release_percent = 100;
+      hold_cycles = 0;
+      ack_delay_max = 4;
+      wake_latency = 20;
+      wake_worst = 0;
+      paused = 0;
+    endfunction
+  endclass
+
+  // Hooks implemented by the scoreboard
+  virtual class cj_link_monitor;
+    pure virtual function void rx_flit(int port, cj_packet packet, int index, longint now);
+    pure virtual function void tx_flit(int port, flit_t flit, longint now);
+    pure virtual function void link_down(int port, longint now);
+    pure virtual function void error(string message);
+  endclass
+
+  cj_link_monitor monitor;
+  cj_link_setting setting[MaxPorts];
+  cj_packet feed[MaxPorts][MaxVcs][$];
+  longint cycle;
+  bit rx_idle[MaxPorts];
+  bit tx_idle[MaxPorts];
+  int sleeps[MaxPorts];
+
+  // Credit rule of a buffer with one reserved flit per VC and a capped shared pool
+  function automatic bit credit_allows(int occupancy[MaxVcs], int num_vcs, int depth, int pool_cap[2], int vc);
+    int pool;
+    int class_pool;
+    if (occupancy[vc] == 0) return 1;
+    pool = 0;
+    class_pool = 0;
+    for (int v = 0; v < num_vcs; v++) begin
+      if (occupancy[v] > 1) begin
+        pool += occupancy[v] - 1;
+        if ((v >= VcsPerClass) == (vc >= VcsPerClass)) class_pool += occupancy[v] - 1;
+      end
+    end
+    return pool < depth - num_vcs && class_pool < pool_cap[vc>=VcsPerClass];
+  endfunction
+
+  function automatic int pending_flits(int port);
+    int total = 0;
+    for (int v = 0; v < MaxVcs; v++) foreach (feed[port][v][i]) total += feed[port][v][i].flits.size();
+    return total;
+  endfunction
+
+endpackage

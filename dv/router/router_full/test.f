@@ -1,0 +1,8 @@
++define+CJ_PRODUCT
+-f rtl/router.f
+dv/common/cj_route_model.sv
+dv/common/cj_net_builder.sv
+dv/common/cj_link_pkg.sv
+dv/common/cj_router_scoreboard.sv
+dv/common/cj_link_model.sv
+dv/router/tb_router.sv

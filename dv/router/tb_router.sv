@@ -1,0 +1,609 @@
+// Router-level testbench
+module tb;
+  import cj_pkg::*;
+  import cj_link_pkg::*;
+  import cj_route_model_pkg::*;
+  import cj_net_builder_pkg::*;
+  import cj_router_scoreboard_pkg::*;
+
+`ifdef CJ_PRODUCT
+  localparam cfg_t Cfg = DefaultCfg;
+`else
+  localparam cfg_t Cfg = '{
+      num_ports: 8,
+      num_vcs: 6,
+      num_terminals: 2,
+      deep_first: 5,
+      deep_last: 6,
+      loop_port: 7,
+      shallow_depth: 64,
+      deep_depth: 512,
+      eject_depth: 40,
+      column_depth: 8,
+      subswitch: 4,
+      track_entries: 512,
+      reorder_lines: 512,
+      target_entries: 64,
+      filter_buckets: 64,
+      macro_bits: 4096
+  };
+`endif
+  localparam int NumPorts = Cfg.num_ports;
+  localparam int NumVcs = Cfg.num_vcs;
+
+  logic clk;
+  logic rst_n;
+  router_cfg_t cfg;
+  flit_t [NumPorts-1:0] rx_flit;
+  credit_t [NumPorts-1:0] rx_credit;
+  flit_t [NumPorts-1:0] tx_flit;
+  credit_t [NumPorts-1:0] tx_credit;
+  logic [NumPorts-1:0] tx_sleep_req;
+  logic [NumPorts-1:0] tx_sleep_ack;
+  logic [NumPorts-1:0] link_up;
+  logic drained;
+  logic [NumPorts-1:0] link_ready;
+  logic [NumPorts-1:0] drop_event;
+  int drop_events;
+
+  cj_route_model model;
+  cj_router_scoreboard board;
+  int next_id;
+  string scenario;
+  int packets_per_port;
+  longint max_cycles;
+  int terminals[$];
+  int locals[$];
+  int globals[$];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  cj_router #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cfg_i(cfg),
+      .rx_flit_i(rx_flit),
+      .rx_credit_o(rx_credit),
+      .tx_flit_o(tx_flit),
+      .tx_credit_i(tx_credit),
+      .tx_sleep_req_o(tx_sleep_req),
+      .tx_sleep_ack_i(tx_sleep_ack),
+      .link_up_i(link_up),
+      .link_ready_o(link_ready),
+      .drained_o(drained),
+      .drop_event_o(drop_event)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) drop_events <= 0;
+    else drop_events <= drop_events + $countones(drop_event);
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_link
+    cj_link_model #(
+        .PortIndex(p)
+    ) link (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .link_up_i(link_up[p]),
+        .flit_o(rx_flit[p]),
+        .credit_i(rx_credit[p]),
+        .flit_i(tx_flit[p]),
+        .credit_o(tx_credit[p]),
+        .sleep_req_i(tx_sleep_req[p]),
+        .sleep_ack_o(tx_sleep_ack[p])
+    );
+  end
+
+  // Packet generation
+
+  function automatic logic [FlitWidth-1:0] random_data();
+    logic [FlitWidth-1:0] data;
+    for (int i = 0; i < FlitWidth / 32; i++) data[i*32+:32] = $urandom;
+    return data;
+  endfunction
+
+  function automatic bit enabled(int port);
+    return cfg.port[port].role != RoleDisabled;
+  endfunction
+
+  function automatic node_id_t random_node();
+    node_id_t node;
+    node.group  = GroupWidth'($urandom % model.num_groups());
+    node.router = RouterWidth'($urandom % model.num_routers());
+
+    // Favour this group and router so that every port is reachable
+    if ($urandom % 4 == 0) begin
+      node.group = cfg.group_id;
+      if ($urandom % 3 == 0) node.router = cfg.router_id;
+    end
+    if ($urandom % 10 == 0) node.term = LoopTerm;
+    else node.term = TermWidth'(terminals[$urandom%terminals.size()]);
+    return node;
+  endfunction
+
+  // Builds a packet entering in_port; want_port < 0 takes any enabled output
+  int output_mask;
+  int vc_mask;
+  int length_force;
+
+  function automatic cj_packet make_packet(int in_port, int want_port, bit allow_drop, int avoid_port = -1);
+    cj_packet packet;
+    head_t head;
+    route_state_t route;
+    route_result_t here;
+    node_id_t dst;
+    int length;
+    int hops;
+    bit msg_class;
+
+    for (int attempt = 0; attempt < 20000; attempt++) begin
+      dst   = random_node();
+      route = '0;
+      if ($urandom % 5 == 0 && model.num_groups() > 2) begin
+        route.nonminimal   = 1'b1;
+        route.intermediate = GroupWidth'($urandom % model.num_groups());
+        if (route.intermediate == dst.group) continue;
+      end
+      here = model.here(dst, route);
+      if (here.drop) continue;
+      if (want_port >= 0 && here.port != want_port) continue;
+      if (here.port == avoid_port) continue;
+      if (want_port < 0 && !output_mask[here.port]) continue;
+      if (here.port >= NumPorts) continue;
+      if (!allow_drop && !enabled(here.port)) continue;
+      if (here.port == in_port && cfg.port[in_port].role == RoleLoopback) continue;
+
+      head = '0;
+      head.dst = dst;
+      head.src = random_node();
+      head.kind = kind_e'($urandom % 4);
+      case (head.kind)
+        KindReadReq, KindWriteResp: length = 1;
+        KindReadResp: length = 3;
+        default: length = 2 + $urandom % 2;
+      endcase
+      if (length_force > 0) length = length_force;
+      head.length = 2'(length);
+      head.lookahead = PortWidth'(here.port);
+      head.route = here.route;
+      head.age = ($urandom % 20 == 0) ? AgeWidth'(16'hfff0 + $urandom % 16) : AgeWidth'($urandom % 4000);
+      head.tag = tag_t'($urandom);
+      head.line = {10'($urandom), 32'(next_id)};
+      head.mask = {$urandom, $urandom};
+      head.prot = 3'($urandom);
+      head.cache = 4'($urandom);
+      head.qos = 4'($urandom);
+      head.resp = resp_e'($urandom % 4);
+
+      msg_class = class_of_kind(head.kind);
+      hops = $urandom % 3;
+      if (model.is_global(here.port) && hops == 2) hops = $urandom % 2;
+      if (!vc_mask[vc_of(msg_class, 2'(hops))]) continue;
+
+      packet = new(next_id);
+      next_id++;
+      packet.in_port = in_port;
+      packet.in_vc = int'(vc_of(msg_class, 2'(hops)));
+      packet.head = head;
+      for (int i = 0; i < length; i++) begin
+        flit_t flit;
+        flit.valid = 1'b1;
+        flit.head = (i == 0);
+        flit.tail = (i == length - 1);
+        flit.poison = 1'b0;
+        flit.vc = VcWidth'(packet.in_vc);
+        flit.data = (i == 0) ? FlitWidth'(head) : random_data();
+        packet.flits.push_back(flit);
+      end
+      return packet;
+    end
+    $fatal(1, "no destination reaches port %0d from port %0d", want_port, in_port);
+    return null;
+  endfunction
+
+  // Packet the upstream would send although this router must drop it
+  function automatic cj_packet make_bad_packet(int in_port);
+    cj_packet packet;
+    head_t head;
+    node_id_t dst;
+    int port;
+    packet = make_packet(in_port, -1, 0);
+    head = packet.head;
+    dst = head.dst;
+    case ($urandom % 2)
+      0: begin
+        dst.term = TermWidth'(8 + $urandom % 7);
+        dst.router = RouterWidth'((int'(cfg.router_id) + 1) % model.num_routers());
+        dst.group = cfg.group_id;
+        port = int'(cfg.localport[cfg.router_id][dst.router]);
+      end
+      default: begin
+        dst.group = GroupWidth'(model.num_groups() + $urandom % 8);
+        port = globals[$urandom%globals.size()];
+        if (!enabled(port)) port = locals[0];
+      end
+    endcase
+    head.dst = dst;
+    head.route = '0;
+    head.lookahead = PortWidth'(port);
+    packet.head = head;
+    packet.flits[0].data = FlitWidth'(head);
+    if (model.is_global(port) && packet.in_vc % 3 == 2) begin
+      packet.in_vc--;
+      foreach (packet.flits[i]) packet.flits[i].vc = VcWidth'(packet.in_vc);
+    end
+    return packet;
+  endfunction
+
+  task automatic push(cj_packet packet);
+    feed[packet.in_port][packet.in_vc].push_back(packet);
+  endtask
+
+  function automatic bit all_done();
+    foreach (board.records[id]) if (!board.records[id].drop && !board.records[id].done) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit feeds_empty();
+    for (int p = 0; p < NumPorts; p++) if (pending_flits(p) > 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Runs until every packet has left and every credit is home
+  task automatic drain();
+    bit home;
+    forever begin
+      wait_cycles(16);
+      if (!feeds_empty() || !all_done()) continue;
+      home = 1;
+      for (int p = 0; p < NumPorts; p++) if (link_up[p] && (!rx_idle[p] || !tx_idle[p])) home = 0;
+      if (home) break;
+    end
+    wait_cycles(50);
+    for (int p = 0; p < NumPorts; p++)
+      if (link_up[p] && !rx_idle[p]) board.error($sformatf("port %0d: input credits not home after drain", p));
+  endtask
+
+  // Configuration
+
+  function automatic void configure(int num_groups, int num_routers);
+    cj_net_builder builder;
+    int group;
+    int router;
+    int local_cap;
+    int global_cap;
+    int idle;
+    int wake;
+
+    if (NumPorts == 32) begin
+      for (int p = 0; p < 8; p++) terminals.push_back(p);
+      for (int p = 8; p < 23; p++) locals.push_back(p);
+      for (int p = 23; p < 31; p++) globals.push_back(p);
+    end else begin
+      terminals = '{0, 1};
+      locals = '{2, 3, 4};
+      globals = '{5, 6};
+    end
+    group  = $urandom % num_groups;
+    router = $urandom % num_routers;
+    void'($value$plusargs("group=%d", group));
+    void'($value$plusargs("router=%d", router));
+    builder = new(num_groups, num_routers, group, router);
+    builder.set_ports(terminals, locals, globals, Cfg.loop_port);
+    cfg = builder.build();
+
+    local_cap = (Cfg.shallow_depth - NumVcs) * 3 / 4;
+    global_cap = (Cfg.deep_depth - NumVcs) * 3 / 4;
+    if ($test$plusargs("tight_caps")) begin
+      local_cap  = 6;
+      global_cap = 12;
+    end
+    cfg.class_cap_local = {CountWidth'(local_cap), CountWidth'(local_cap)};
+    cfg.class_cap_global = {CountWidth'(global_cap), CountWidth'(global_cap)};
+    idle = 0;
+    wake = 20;
+    void'($value$plusargs("idle=%d", idle));
+    void'($value$plusargs("wake=%d", wake));
+    cfg.idle_time = 16'(idle);
+    cfg.wake_latency = 16'(wake);
+    $display("router (%0d, %0d) of %0d groups x %0d routers, %0d ports", group, router, num_groups, num_routers,
+             NumPorts);
+  endfunction
+
+  function automatic void set_links(int cable_max, int send_low, int release_low, int hold);
+    void'($value$plusargs("cable=%d", cable_max));
+    void'($value$plusargs("send_low=%d", send_low));
+    void'($value$plusargs("release_low=%d", release_low));
+    void'($value$plusargs("hold=%d", hold));
+    for (int p = 0; p < NumPorts; p++) begin
+      cj_link_setting s;
+      role_e role;
+      s = new();
+      role = cfg.port[p].role;
+      s.num_vcs = NumVcs;
+      s.depth = port_depth(Cfg, p);
+      s.pool_cap = role == RoleGlobal ?
+      '{int'(cfg.class_cap_global[0]), int'(cfg.class_cap_global[1])}
+      :
+      '{int'(cfg.class_cap_local[0]), int'(cfg.class_cap_local[1])};
+      case (role)
+        RoleGlobal: s.out_depth = Cfg.deep_depth;
+        RoleTerminal: s.out_depth = Cfg.eject_depth;
+        default: s.out_depth = Cfg.shallow_depth;
+      endcase
+      s.out_pool_cap = s.pool_cap;
+      // Terminal outputs feed the ejection buffer, whose class cap is fixed at half its pool
+      if (role == RoleTerminal) begin
+        s.out_pool_cap = '{(Cfg.eject_depth - NumVcs) / 2, (Cfg.eject_depth - NumVcs) / 2};
+      end
+      s.cable_delay = cable_max > 0 ? $urandom % (cable_max + 1) : 0;
+      s.credit_delay = cable_max > 0 ? $urandom % (cable_max + 1) : 0;
+      s.send_percent = send_low + $urandom % (101 - send_low);
+      s.release_percent = release_low + $urandom % (101 - release_low);
+      s.hold_cycles = hold;
+      s.wake_latency = int'(cfg.wake_latency);
+      setting[p] = s;
+    end
+  endfunction
+
+  // Scenarios
+
+  task automatic run_random(bit with_drops);
+    int input_mask;
+    input_mask = -1;
+    void'($value$plusargs("inputs=%h", input_mask));
+    for (int n = 0; n < packets_per_port; n++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!enabled(p) || !input_mask[p]) continue;
+        if (with_drops && $urandom % 8 == 0) push(make_bad_packet(p));
+        else push(make_packet(p, -1, with_drops));
+      end
+    end
+    drain();
+    if (with_drops) begin
+      int dropped = 0;
+      foreach (board.records[id]) if (board.records[id].drop) dropped++;
+      $display("%0d packets expected to be dropped, %0d drop events", dropped, drop_events);
+      if (dropped == 0) board.error("no packet was meant to be dropped");
+    end
+  endtask
+
+  task automatic run_hotspot();
+    int target;
+    int first;
+    int last;
+    target = locals[0];
+    void'($value$plusargs("target=%d", target));
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].send_percent = 100;
+      if (p == target) setting[p].release_percent = 100;
+    end
+    setting[target].hold_cycles = 0;
+    for (int n = 0; n < packets_per_port; n++)
+      for (int p = 0; p < NumPorts; p++)
+        if (enabled(p) && !(p == target && cfg.port[p].role == RoleLoopback)) push(make_packet(p, target, 0));
+    first = int'(cycle);
+    drain();
+    last = int'(cycle);
+    $display("hot spot on port %0d: %0d flits out in %0d cycles", target, board.flits_out, last - first);
+  endtask
+
+  function automatic bit half_sent(int port);
+    for (int v = 0; v < NumVcs; v++) if (board.receiving[port][v] != null) return 1;
+    return 0;
+  endfunction
+
+  task automatic run_linkdown();
+    int victim;
+    victim = locals[0];
+    void'($value$plusargs("victim=%d", victim));
+    for (int round = 0; round < 4; round++) begin
+      setting[victim].send_percent = 30;
+      for (int n = 0; n < packets_per_port; n++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          cj_packet packet;
+          if (!enabled(p) || (cfg.port[p].role == RoleLoopback && n % 4 != 0)) continue;
+          do packet = make_packet(p, -1, 0, victim); while (p == victim && packet.flits.size() == 1);
+          push(packet);
+        end
+      end
+
+      // Cut the input while packets are half sent
+      wait_cycles(20 + $urandom % 60);
+      for (int attempt = 0; attempt < 100; attempt++) begin
+        setting[victim].paused = 1;
+        wait_cycles(4 + setting[victim].cable_delay);
+        if (half_sent(victim)) break;
+        setting[victim].paused = 0;
+        wait_cycles(1 + $urandom % 3);
+      end
+      link_up[victim] <= 1'b0;
+      wait_cycles(100);
+      while (!link_ready[victim]) wait_cycles(1);
+      link_up[victim] <= 1'b1;
+      setting[victim].paused = 0;
+      drain();
+    end
+    $display("link down on port %0d cut %0d packets", victim, board.packets_cut);
+    if (board.packets_cut == 0) board.error("no packet was cut by the link going down");
+  endtask
+
+  task automatic run_latency();
+    int ins[$];
+    int outs[$];
+    int worst;
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].cable_delay = 0;
+      setting[p].credit_delay = 0;
+      setting[p].send_percent = 100;
+      setting[p].release_percent = 100;
+      setting[p].hold_cycles = 0;
+    end
+    worst = 0;
+    foreach (terminals[i]) ins.push_back(terminals[i]);
+    foreach (locals[i]) if (enabled(locals[i])) ins.push_back(locals[i]);
+    foreach (globals[i]) if (enabled(globals[i])) ins.push_back(globals[i]);
+    ins.push_back(Cfg.loop_port);
+    outs = ins;
+    foreach (ins[i]) begin
+      foreach (outs[o]) begin
+        cj_packet packet;
+        if (ins[i] == outs[o] && cfg.port[ins[i]].role == RoleLoopback) continue;
+        for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+          packet = make_packet(ins[i], outs[o], 0);
+          push(packet);
+          while (!board.records.exists(
+              packet.id
+          ) || !board.records[packet.id].done) begin
+            wait_cycles(1);
+          end
+          if (board.last_head_latency > worst) worst = int'(board.last_head_latency);
+          wait_cycles(20);
+        end
+      end
+    end
+    drain();
+    $display("zero-load head latency at most %0d cycles from receive pins to transmit pins", worst);
+    if (worst > 10) board.error($sformatf("zero-load hop of %0d cycles exceeds 10", worst));
+  endtask
+
+  task automatic run_wake();
+    int wake;
+    int worst;
+    int asleep;
+    asleep = 0;
+    wake   = int'(cfg.wake_latency);
+    worst  = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].cable_delay = 0;
+      setting[p].credit_delay = 0;
+      setting[p].send_percent = 100;
+      setting[p].release_percent = 100;
+      setting[p].hold_cycles = 0;
+      setting[p].wake_worst = 1;
+    end
+    for (int n = 0; n < packets_per_port; n++) begin
+      cj_packet packet;
+      int in_port;
+      do in_port = $urandom % NumPorts; while (!enabled(in_port));
+      wait_cycles(int'(cfg.idle_time) + 20 + $urandom % 8);
+      packet = make_packet(in_port, -1, 0);
+      if (tx_sleep_ack[packet.head.lookahead]) asleep++;
+      push(packet);
+      while (!board.records.exists(packet.id) || !board.records[packet.id].done) wait_cycles(1);
+      if (board.last_head_latency > worst) worst = int'(board.last_head_latency);
+      if (board.last_head_latency > wake + 6)
+        board.error($sformatf(
+                    "packet %0d to sleeping port %0d took %0d cycles, wake latency %0d",
+                    packet.id,
+                    packet.head.lookahead,
+                    board.last_head_latency,
+                    wake
+                    ));
+    end
+    drain();
+    $display("wake: worst head latency %0d cycles with wake latency %0d, %0d of %0d packets found their port asleep",
+             worst, wake, asleep, packets_per_port);
+    if (asleep == 0) board.error("no packet met a sleeping port");
+  endtask
+
+  // Cycle watchdog
+  initial begin
+    max_cycles = 200000;
+    void'($value$plusargs("cycles=%d", max_cycles));
+    wait (cycle > max_cycles);
+    if (board != null) board.final_check();
+    $fatal(1, "watchdog: %0d cycles passed", max_cycles);
+  end
+
+  initial begin
+    int num_groups;
+    int num_routers;
+
+    rst_n = 1'b0;
+    link_up = '0;
+    next_id = 1;
+    scenario = "random";
+    packets_per_port = 100;
+    output_mask = -1;
+    vc_mask = -1;
+    length_force = 0;
+    void'($value$plusargs("outputs=%h", output_mask));
+    void'($value$plusargs("vcs=%h", vc_mask));
+    void'($value$plusargs("length=%d", length_force));
+    void'($value$plusargs("scenario=%s", scenario));
+    void'($value$plusargs("packets=%d", packets_per_port));
+    num_groups  = NumPorts == 32 ? 129 : 9;
+    num_routers = NumPorts == 32 ? 16 : 4;
+    void'($value$plusargs("groups=%d", num_groups));
+    void'($value$plusargs("routers=%d", num_routers));
+
+    configure(num_groups, num_routers);
+    if (scenario == "drop") begin
+      cfg.port[locals[locals.size()-1]].role = RoleDisabled;
+      $display("port %0d disabled", locals[locals.size()-1]);
+    end
+    model = new(cfg, Cfg.loop_port);
+    board = new(model, NumPorts, NumVcs);
+    board.verbose = $test$plusargs("verbose");
+    monitor = board;
+    case (scenario)
+      "random": set_links(24, 20, 30, 60);
+      "drop": set_links(8, 50, 60, 20);
+      "linkdown": set_links(6, 50, 50, 20);
+      default: set_links(0, 100, 100, 0);
+    endcase
+
+    wait_cycles(10);
+    rst_n <= 1'b1;
+
+    // Links come up once the router reports each port ready
+    for (int wait_index = 0; wait_index < 1000 && link_up != '1; wait_index++) begin
+      wait_cycles(1);
+      for (int p = 0; p < NumPorts; p++) if (link_ready[p]) link_up[p] <= 1'b1;
+    end
+    wait_cycles(2);
+    if (link_up != '1) $fatal(1, "link ready %b 1000 cycles after reset", link_ready);
+    wait_cycles(3);
+
+    case (scenario)
+      "random": run_random(0);
+      "drop": run_random(1);
+      "hotspot": run_hotspot();
+      "linkdown": run_linkdown();
+      "latency": run_latency();
+      "wake": run_wake();
+      default: $fatal(1, "unknown scenario %s", scenario);
+    endcase
+
+    board.final_check();
+    if (scenario == "latency") board.report_latency();
+    $display("%0d packets in, %0d out, %0d dropped, %0d cut, %0d flits out, age minus dwell %0d..%0d, %0d cycles",
+             board.packets_in, board.packets_out, board.packets_dropped, board.packets_cut, board.flits_out,
+             board.age_low, board.age_high, cycle);
+    begin
+      int total_sleeps = 0;
+      for (int p = 0; p < NumPorts; p++) total_sleeps += sleeps[p];
+      $display("%0d link sleeps acknowledged", total_sleeps);
+      if (cfg.idle_time != 0 && total_sleeps == 0) board.error("idle time set but no link went to sleep");
+    end
+    if (board.errors > 0) $fatal(1, "%0d errors", board.errors);
+    if (board.packets_out == 0) $fatal(1, "no packet checked");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/common.f
+rtl/router/cj_bellow_mem.sv
+dv/unit/bellow_mem/bellow_env.sv
+dv/unit/bellow_mem/tb.sv

@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/router/cj_credit_mgr.sv
+dv/unit/credit_mgr/tb.sv

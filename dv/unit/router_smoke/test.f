@@ -1,0 +1,2 @@
+-f rtl/router.f
+dv/unit/router_smoke/tb.sv

@@ -1,0 +1,596 @@
+// Router input port: a receive register, the shared two-bank flit buffer and the
+// per-VC queues that feed the allocators. A flit is written in the cycle after the
+// receive pins into a slot of the bank its VC alternates to, and the front and second
+// flit of every VC are offered from registers. A granted flit is read in the next
+// cycle and leaves on the crossbar row one cycle later, with a head's lookahead,
+// route state and VC rewritten for the next router, and its credit goes upstream.
+//
+// The age rank offered to the allocators is the saturated leading-one class of the
+// head's arrival age: 0 for age 0, else min(15, floor(log2(age)) + 1).
+module cj_input_port #(
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    parameter int unsigned PortIndex = 0
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  cj_pkg::router_cfg_t                          cfg_i,
+    input  logic                                         link_up_i,
+    input  logic                [cj_pkg::StampWidth-1:0] time_i,
+    input  cj_pkg::flit_t                                rx_flit_i,
+    output cj_pkg::credit_t                              rx_credit_o,
+    output cj_pkg::vc_cand_t    [       Cfg.num_vcs-1:0] cand_o,
+    output logic                                         avoid_valid_o,
+    output logic                                         avoid_bank_o,
+    input  cj_pkg::in_grant_t                            va_grant_i,
+    input  cj_pkg::in_grant_t                            sa_grant_i,
+    output cj_pkg::flit_t                                xbar_flit_o,
+    output logic                                         rx_head_valid_o,
+    output logic                [ cj_pkg::PortWidth-1:0] rx_head_port_o,
+    output logic                                         drop_o,
+    output logic                                         conflict_o,
+    output logic                                         empty_o
+);
+
+  import cj_pkg::*;
+
+  localparam int unsigned NumVcs = Cfg.num_vcs;
+  localparam int unsigned Depth = port_depth(Cfg, PortIndex);
+  localparam int unsigned SlotWidth = $clog2(Depth);
+  localparam int unsigned IndexWidth = SlotWidth - 1;
+  localparam int unsigned VcIndexWidth = (NumVcs > 1) ? $clog2(NumVcs) : 1;
+  localparam int unsigned OccWidth = $clog2(Depth + 1);
+  localparam int unsigned RouteWidth = PortWidth + $bits(route_state_t);
+
+  typedef struct packed {
+    logic                 head;
+    logic                 tail;
+    logic                 poison;
+    logic [PortWidth-1:0] port;
+    logic [RankWidth-1:0] rank;
+    logic                 up;
+  } info_t;
+
+  typedef struct packed {
+    logic                 synthetic;
+    logic [SlotWidth-1:0] slot;
+    info_t                info;
+  } entry_t;
+
+  typedef struct packed {
+    logic               head;
+    logic               tail;
+    logic               poison;
+    logic               synthetic;
+    logic [VcWidth-1:0] out_vc;
+  } read_t;
+
+  function automatic logic [RankWidth-1:0] age_rank(logic [AgeWidth-1:0] age);
+    logic [RankWidth-1:0] rank;
+    rank = '0;
+    for (int i = 0; i < AgeWidth; i++) begin
+      if (age[i]) begin
+        rank = (i + 1 >= 15) ? RankWidth'(15) : RankWidth'(i + 1);
+      end
+    end
+    return rank;
+  endfunction
+
+  // Receive register
+  logic [          1:0] bank_ready_next;
+  logic [   NumVcs-1:0] next_bank_q;
+  logic                 accept;
+  logic                 preferred_bank;
+  logic                 arrival_bank;
+
+  logic                 rx_valid_q;
+  logic                 rx_head_q;
+  logic                 rx_tail_q;
+  logic                 rx_poison_q;
+  logic [  VcWidth-1:0] rx_vc_q;
+  logic                 rx_bank_q;
+  logic [FlitWidth-1:0] rx_data_q;
+
+  assign accept = link_up_i && rx_flit_i.valid;
+  assign preferred_bank = next_bank_q[rx_flit_i.vc];
+  assign arrival_bank = bank_ready_next[preferred_bank] ? preferred_bank : !preferred_bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_valid_q  <= 1'b0;
+      next_bank_q <= '0;
+    end else begin
+      rx_valid_q <= accept;
+      if (accept) begin
+        next_bank_q[rx_flit_i.vc] <= !arrival_bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      rx_head_q   <= rx_flit_i.head;
+      rx_tail_q   <= rx_flit_i.tail;
+      rx_poison_q <= rx_flit_i.poison;
+      rx_vc_q     <= rx_flit_i.vc;
+      rx_bank_q   <= arrival_bank;
+      rx_data_q   <= rx_flit_i.data;
+    end
+  end
+
+  // Head decode and drop decision
+  head_t                                rx_head_fields;
+  role_e                                rx_role;
+  logic                                 dst_invalid;
+  logic                                 head_drop;
+  logic                                 drop_flit;
+  logic                                 keep;
+  info_t                                rx_info;
+  logic  [FlitWidth-1:0]                write_data;
+
+  logic  [   NumVcs-1:0]                rx_open_q;
+  logic  [   NumVcs-1:0]                rx_drop_q;
+  logic  [   NumVcs-1:0][PortWidth-1:0] rx_port_q;
+  logic  [   NumVcs-1:0][RankWidth-1:0] rx_rank_q;
+  logic  [   NumVcs-1:0]                rx_up_q;
+
+  assign rx_head_fields = head_t'(rx_data_q);
+  assign rx_role = cfg_i.port[rx_head_fields.lookahead].role;
+
+  // Same destination check as route computation, which answers too late for cycle 3
+  assign dst_invalid = ((GroupWidth + 1)'(rx_head_fields.dst.group) >= cfg_i.num_groups)
+      || ((RouterWidth + 1)'(rx_head_fields.dst.router) >= cfg_i.num_routers)
+      || (rx_head_fields.dst.term >= TermWidth'(NumClusterTerms)
+          && rx_head_fields.dst.term != LoopTerm);
+  assign head_drop = (rx_role == RoleDisabled) || dst_invalid;
+  assign drop_flit = rx_valid_q && (rx_head_q ? head_drop : rx_drop_q[rx_vc_q]);
+  assign keep = rx_valid_q && !drop_flit;
+
+  always_comb begin
+    rx_info.head   = rx_head_q;
+    rx_info.tail   = rx_tail_q;
+    rx_info.poison = rx_poison_q;
+    if (rx_head_q) begin
+      rx_info.port = rx_head_fields.lookahead;
+      rx_info.rank = age_rank(rx_head_fields.age);
+      rx_info.up   = rx_role == RoleGlobal;
+    end else begin
+      rx_info.port = rx_port_q[rx_vc_q];
+      rx_info.rank = rx_rank_q[rx_vc_q];
+      rx_info.up   = rx_up_q[rx_vc_q];
+    end
+  end
+
+  always_comb begin
+    head_t stamped;
+    stamped = rx_head_fields;
+    stamped.stamp = time_i;
+    write_data = rx_head_q ? FlitWidth'(stamped) : rx_data_q;
+  end
+
+  assign drop_o = rx_valid_q && rx_head_q && head_drop;
+  assign rx_head_valid_o = rx_valid_q && rx_head_q && !head_drop;
+  assign rx_head_port_o = rx_head_fields.lookahead;
+
+  // Packet state per VC on the receive side
+  logic               link_up_q;
+  logic               link_fall;
+  logic  [NumVcs-1:0] rx_open_next;
+  logic  [NumVcs-1:0] rx_drop_next;
+  logic  [NumVcs-1:0] poison_pending_q;
+  logic  [NumVcs-1:0] synthetic_done;
+  info_t [NumVcs-1:0] synthetic_info;
+
+  assign link_fall = link_up_q && !link_up_i;
+
+  always_comb begin
+    rx_open_next = rx_open_q;
+    rx_drop_next = rx_drop_q;
+    if (rx_valid_q) begin
+      rx_open_next[rx_vc_q] = !rx_tail_q;
+      if (rx_head_q) begin
+        rx_drop_next[rx_vc_q] = head_drop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q        <= 1'b0;
+      rx_open_q        <= '0;
+      rx_drop_q        <= '0;
+      poison_pending_q <= '0;
+    end else begin
+      link_up_q <= link_up_i;
+      if (link_fall) begin
+        rx_open_q        <= '0;
+        rx_drop_q        <= '0;
+        poison_pending_q <= rx_open_next & ~rx_drop_next;
+      end else begin
+        rx_open_q        <= rx_open_next;
+        rx_drop_q        <= rx_drop_next;
+        poison_pending_q <= poison_pending_q & ~synthetic_done;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rx_valid_q && rx_head_q) begin
+      rx_port_q[rx_vc_q] <= rx_info.port;
+      rx_rank_q[rx_vc_q] <= rx_info.rank;
+      rx_up_q[rx_vc_q]   <= rx_info.up;
+    end
+  end
+
+  // A cut packet ends with a zero-data poisoned tail that takes no slot
+  for (genvar v = 0; v < NumVcs; v++) begin : g_synthetic
+    assign synthetic_info[v] = '{
+            head: 1'b0,
+            tail: 1'b1,
+            poison: 1'b1,
+            port: rx_port_q[v],
+            rank: rx_rank_q[v],
+            up: rx_up_q[v]
+        };
+  end
+
+  // Slot pools, one per bank
+  logic                   read_valid_q;
+  logic  [ SlotWidth-1:0] read_slot_q;
+  logic  [   VcWidth-1:0] read_vc_q;
+  read_t                  read_q;
+  logic                   read_real;
+
+  logic  [           1:0] bank_ready;
+  logic  [IndexWidth-1:0] bank_index   [2];
+  logic  [ SlotWidth-1:0] write_slot;
+
+  assign read_real = read_valid_q && !read_q.synthetic;
+
+  for (genvar b = 0; b < 2; b++) begin : g_pool
+    cj_slot_pool #(
+        .Entries(Depth / 2)
+    ) u_pool (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .free_valid_i (read_real && (read_slot_q[0] == 1'(b))),
+        .free_index_i (read_slot_q[SlotWidth-1:1]),
+        .take_i       (keep && (rx_bank_q == 1'(b))),
+        .ready_valid_o(bank_ready[b]),
+        .ready_index_o(bank_index[b]),
+        .ready_next_o (bank_ready_next[b])
+    );
+  end
+
+  assign write_slot = {bank_index[rx_bank_q], rx_bank_q};
+
+  // Flit queues
+  logic   [NumVcs-1:0] front_valid;
+  entry_t [NumVcs-1:0] front;
+  logic   [NumVcs-1:0] second_valid;
+  entry_t [NumVcs-1:0] second;
+  logic                lists_empty;
+
+  cj_input_list #(
+      .Depth (Depth),
+      .NumVcs(NumVcs),
+      .info_t(info_t)
+  ) u_list (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_valid_i     (keep),
+      .push_vc_i        (VcIndexWidth'(rx_vc_q)),
+      .push_slot_i      (write_slot),
+      .push_info_i      (rx_info),
+      .synthetic_valid_i(poison_pending_q),
+      .synthetic_info_i (synthetic_info),
+      .synthetic_done_o (synthetic_done),
+      .pop_valid_i      (sa_grant_i.valid),
+      .pop_vc_i         (VcIndexWidth'(sa_grant_i.vc)),
+      .front_valid_o    (front_valid),
+      .front_o          (front),
+      .second_valid_o   (second_valid),
+      .second_o         (second),
+      .empty_o          (lists_empty)
+  );
+
+  // Candidates
+  logic [NumVcs-1:0] allocated_q;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_cand
+    assign cand_o[v].valid        = front_valid[v];
+    assign cand_o[v].head         = front[v].info.head;
+    assign cand_o[v].tail         = front[v].info.tail;
+    assign cand_o[v].allocated    = allocated_q[v];
+    assign cand_o[v].port         = front[v].info.port;
+    assign cand_o[v].out_vc       = VcWidth'(v) + VcWidth'(front[v].info.up);
+    assign cand_o[v].rank         = front[v].info.rank;
+    assign cand_o[v].bank         = front[v].slot[0];
+    assign cand_o[v].second_valid = second_valid[v] && !front[v].info.tail;
+    assign cand_o[v].second_tail  = second[v].info.tail;
+    assign cand_o[v].second_bank  = second[v].slot[0];
+  end
+
+  logic [NumVcs-1:0] allocated_next;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic va_here;
+      logic tail_leaves;
+      va_here = va_grant_i.valid && (va_grant_i.vc == VcWidth'(v));
+      tail_leaves = sa_grant_i.valid && (sa_grant_i.vc == VcWidth'(v)) && front[v].info.tail;
+      allocated_next[v] = (allocated_q[v] || va_here) && !tail_leaves;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q <= '0;
+    end else begin
+      allocated_q <= allocated_next;
+    end
+  end
+
+  // Buffer read
+  entry_t granted;
+
+  assign granted = front[sa_grant_i.vc];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= sa_grant_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sa_grant_i.valid) begin
+      read_slot_q <= granted.slot;
+      read_vc_q <= sa_grant_i.vc;
+      read_q <= '{
+          head: granted.info.head,
+          tail: granted.info.tail,
+          poison: granted.info.poison,
+          synthetic: granted.synthetic,
+          out_vc: sa_grant_i.vc + VcWidth'(granted.info.up)
+      };
+    end
+  end
+
+  logic [ FlitWidth-1:0] read_data;
+  logic [RouteWidth-1:0] route_rdata;
+
+  cj_bellow_mem #(
+      .Depth    (Depth),
+      .Width    (FlitWidth),
+      .MacroBits(Cfg.macro_bits)
+  ) u_mem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_valid_i     (keep),
+      .wr_addr_i      (write_slot),
+      .wr_data_i      (write_data),
+      .rd_valid_i     (read_real),
+      .rd_addr_i      (read_slot_q),
+      .rd_data_o      (read_data),
+      .next_wr_valid_i(accept),
+      .next_wr_bank_i (arrival_bank),
+      .avoid_valid_o  (avoid_valid_o),
+      .avoid_bank_o   (avoid_bank_o),
+      .conflict_o     (conflict_o)
+  );
+
+  // Route computation for the next router, kept per slot until the head leaves
+  logic                         route_valid;
+  logic         [PortWidth-1:0] route_port;
+  route_state_t                 route_state;
+  logic                         route_drop;
+  logic         [SlotWidth-1:0] route_slot_q[2];
+
+  cj_route_compute #(
+      .Cfg(Cfg)
+  ) u_route (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (cfg_i),
+      .valid_i   (keep && rx_head_q),
+      .here_i    (1'b0),
+      .out_port_i(rx_head_fields.lookahead),
+      .dst_i     (rx_head_fields.dst),
+      .route_i   (rx_head_fields.route),
+      .valid_o   (route_valid),
+      .port_o    (route_port),
+      .route_o   (route_state),
+      .drop_o    (route_drop)
+  );
+
+  logic route_started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_started_q <= 1'b0;
+    end else begin
+      route_started_q <= keep && rx_head_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (keep && rx_head_q) begin
+      route_slot_q[0] <= write_slot;
+    end
+    if (route_started_q) begin
+      route_slot_q[1] <= route_slot_q[0];
+    end
+  end
+
+  cj_rf_1r1w #(
+      .Depth(Depth),
+      .Width(RouteWidth)
+  ) u_route_file (
+      .clk_i  (clk_i),
+      .we_i   (route_valid),
+      .waddr_i(route_slot_q[1]),
+      .wdata_i({route_port, route_state}),
+      .re_i   (read_real && read_q.head),
+      .raddr_i(read_slot_q),
+      .rdata_o(route_rdata)
+  );
+
+  // Row output with the head rewritten
+  logic  out_valid_q;
+  read_t out_q;
+  head_t out_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      out_q <= read_q;
+    end
+  end
+
+  always_comb begin
+    out_head = head_t'(read_data);
+    {out_head.lookahead, out_head.route} = route_rdata;
+  end
+
+  assign xbar_flit_o.valid = out_valid_q;
+  assign xbar_flit_o.head = out_q.head;
+  assign xbar_flit_o.tail = out_q.tail;
+  assign xbar_flit_o.poison = out_q.poison;
+  assign xbar_flit_o.vc = out_q.out_vc;
+  assign xbar_flit_o.data = out_q.synthetic ? '0 : out_q.head ? FlitWidth'(out_head) : read_data;
+
+  // Credit return, one per cycle, none while the link is down
+  logic    [      NumVcs-1:0][OccWidth-1:0] pending_q;
+  logic    [      NumVcs-1:0]               credit_request;
+  logic    [      NumVcs-1:0]               credit_grant;
+  logic    [VcIndexWidth-1:0]               credit_vc;
+  logic                                     credit_any;
+  credit_t                                  credit_q;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_credit_request
+    assign credit_request[v] = pending_q[v] != '0;
+  end
+
+  cj_rr_arb #(
+      .N(NumVcs)
+  ) u_credit_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (credit_request),
+      .advance_i    (link_up_i),
+      .grant_o      (credit_grant),
+      .grant_index_o(credit_vc),
+      .valid_o      (credit_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q      <= '0;
+      credit_q.valid <= 1'b0;
+      credit_q.vc    <= '0;
+    end else if (!link_up_i) begin
+      pending_q      <= '0;
+      credit_q.valid <= 1'b0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        pending_q[v] <= pending_q[v]
+            + OccWidth'(read_real && (read_vc_q == VcWidth'(v)))
+            + OccWidth'(drop_flit && (rx_vc_q == VcWidth'(v)))
+            - OccWidth'(credit_grant[v]);
+      end
+      credit_q.valid <= credit_any;
+      if (credit_any) begin
+        credit_q.vc <= VcWidth'(credit_vc);
+      end
+    end
+  end
+
+  assign rx_credit_o.valid = credit_q.valid && link_up_i;
+  assign rx_credit_o.vc = credit_q.vc;
+
+  assign empty_o = !rx_valid_q && lists_empty && !read_valid_q && !out_valid_q
+      && (poison_pending_q == '0) && !credit_any && !rx_credit_o.valid;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Flits held against upstream credits, for the buffer rule
+  logic [  NumVcs-1:0][  OccWidth-1:0] held_q;
+  logic [OccWidth-1:0]                 pool_used;
+  logic [         1:0][  OccWidth-1:0] class_used;
+  logic [         1:0][CountWidth-1:0] class_cap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (!link_up_i) begin
+      held_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        held_q[v] <= held_q[v] + OccWidth'(accept && (rx_flit_i.vc == VcWidth'(v)))
+            - OccWidth'(credit_any && credit_grant[v]);
+      end
+    end
+  end
+
+  always_comb begin
+    pool_used  = '0;
+    class_used = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (held_q[v] > OccWidth'(1)) begin
+        pool_used = pool_used + held_q[v] - OccWidth'(1);
+        class_used[class_of_vc(VcWidth'(v))] = class_used[class_of_vc(VcWidth'(v))] + held_q[v] -
+            OccWidth'(1);
+      end
+    end
+    class_cap = (cfg_i.port[PortIndex].role == RoleGlobal) ? cfg_i.class_cap_global
+        : cfg_i.class_cap_local;
+  end
+
+  a_credit_rule :
+  assert property (accept |-> held_q[rx_flit_i.vc] == '0
+      || (32'(pool_used) < Depth - NumVcs
+          && 32'(class_used[class_of_vc(
+      rx_flit_i.vc
+  )]) < 32'(class_cap[class_of_vc(
+      rx_flit_i.vc
+  )])));
+  a_rx_vc_in_range :
+  assert property (accept |-> 32'(rx_flit_i.vc) < NumVcs);
+  a_slot_available :
+  assert property (keep |-> bank_ready[rx_bank_q]);
+  a_link_up_when_empty :
+  assert property ($rose(link_up_i) |-> empty_o);
+
+  a_sa_grant_front :
+  assert property (sa_grant_i.valid |-> front_valid[sa_grant_i.vc]);
+  a_sa_grant_head_allocated :
+  assert property (sa_grant_i.valid && front[sa_grant_i.vc].info.head
+      |-> allocated_q[sa_grant_i.vc] || (va_grant_i.valid && va_grant_i.vc == sa_grant_i.vc));
+  a_va_grant_head :
+  assert property (va_grant_i.valid |-> front_valid[va_grant_i.vc]
+      && front[va_grant_i.vc].info.head && !allocated_q[va_grant_i.vc]);
+  a_avoid_obeyed :
+  assert property (avoid_valid_o && sa_grant_i.valid && !front[sa_grant_i.vc].synthetic
+      |-> front[sa_grant_i.vc].slot[0] != avoid_bank_o);
+  // Allocation takes a cycle after a head turns visible, which covers the route file write
+  a_route_written_before_read :
+  assert property (sa_grant_i.valid && granted.info.head && !granted.synthetic
+      |-> !(route_started_q && route_slot_q[0] == granted.slot));
+  a_route_agrees :
+  assert property (route_valid |-> !route_drop);
+  a_class_kept :
+  assert property (keep && rx_head_q && rx_info.up |-> 32'(rx_vc_q) % VcsPerClass != VcsPerClass - 1);
+`endif
+
+endmodule

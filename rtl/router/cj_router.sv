@@ -1,0 +1,301 @@
+// Dragonfly router of one node.
+// Flits enter the input ports, win VC and switch allocation against the credit
+// managers and column slots, cross the tiled crossbar in grant order and leave
+// through the output ports. The router also derives each output's busy flag for
+// its idle timer, the per-port link ready flags and the drained status.
+module cj_router #(
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    localparam int unsigned NumPorts = Cfg.num_ports,
+    localparam int unsigned NumVcs = Cfg.num_vcs,
+    localparam int unsigned CountWidth = cj_pkg::CountWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cj_pkg::router_cfg_t cfg_i,
+    input cj_pkg::flit_t [NumPorts-1:0] rx_flit_i,
+    output cj_pkg::credit_t [NumPorts-1:0] rx_credit_o,
+    output cj_pkg::flit_t [NumPorts-1:0] tx_flit_o,
+    input cj_pkg::credit_t [NumPorts-1:0] tx_credit_i,
+    output logic [NumPorts-1:0] tx_sleep_req_o,
+    input logic [NumPorts-1:0] tx_sleep_ack_i,
+    input logic [NumPorts-1:0] link_up_i,
+    output logic [NumPorts-1:0] link_ready_o,
+    output logic drained_o,
+    output logic [NumPorts-1:0] flit_in_event_o,
+    output logic [NumPorts-1:0] flit_out_event_o,
+    output logic [NumPorts-1:0] sleep_event_o,
+    output logic [NumPorts-1:0] wake_event_o,
+    output logic [NumPorts-1:0] conflict_event_o,
+    output logic [NumPorts-1:0] drop_event_o,
+    output logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] credit_used_o
+);
+
+  import cj_pkg::*;
+
+  localparam int unsigned NumRows = NumPorts / Cfg.subswitch;
+
+  // Terminal outputs split the endpoint's ejection pool evenly between the two
+  // classes, which is the limit the endpoint checks on arrival.
+  localparam logic [CountWidth-1:0] TerminalCap = CountWidth'((Cfg.eject_depth - Cfg.num_vcs) / 2);
+
+  logic        [StampWidth-1:0]                time_q;
+  vc_cand_t    [  NumPorts-1:0][   NumVcs-1:0] cand;
+  logic        [  NumPorts-1:0]                avoid_valid;
+  logic        [  NumPorts-1:0]                avoid_bank;
+  in_grant_t   [  NumPorts-1:0]                va_offer;
+  in_grant_t   [  NumPorts-1:0]                va_grant;
+  in_grant_t   [  NumPorts-1:0]                sa_grant;
+  logic        [  NumPorts-1:0][   NumVcs-1:0] held;
+  logic        [  NumPorts-1:0][   NumVcs-1:0] release_vc;
+  logic        [  NumPorts-1:0]                request_port;
+  logic        [  NumPorts-1:0][   NumVcs-1:0] can_send;
+  logic        [  NumPorts-1:0][   NumVcs-1:0] draw;
+  logic        [  NumPorts-1:0]                credit_idle;
+  xbar_grant_t [   NumRows-1:0][ NumPorts-1:0] xbar_grant;
+  logic        [   NumRows-1:0][ NumPorts-1:0] col_free;
+  flit_t       [  NumPorts-1:0]                row_flit;
+  flit_t       [  NumPorts-1:0]                column_flit;
+  logic        [  NumPorts-1:0]                column_ready;
+  logic        [  NumPorts-1:0]                pending;
+  logic        [  NumPorts-1:0]                input_empty;
+  logic        [  NumPorts-1:0]                rx_head_valid;
+  logic        [  NumPorts-1:0][PortWidth-1:0] rx_head_port;
+  logic        [  NumPorts-1:0]                head_waiting;
+  logic        [  NumPorts-1:0]                busy;
+  logic        [  NumPorts-1:0]                tx_valid;
+  logic        [  NumPorts-1:0]                flit_in_q;
+  logic        [  NumPorts-1:0]                link_ready_q;
+  logic                                        drained_q;
+  logic        [  NumPorts-1:0][   NumVcs-1:0] draw_head;
+  logic        [  NumPorts-1:0][   NumVcs-1:0] draw_tail;
+  flit_t       [  NumPorts-1:0]                port_flit;
+  logic        [  NumPorts-1:0]                port_ready;
+
+  // Time base for head stamps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  // Input ports
+  for (genvar p = 0; p < NumPorts; p++) begin : g_input
+    cj_input_port #(
+        .Cfg      (Cfg),
+        .PortIndex(p)
+    ) u_input_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .cfg_i          (cfg_i),
+        .link_up_i      (link_up_i[p]),
+        .time_i         (time_q),
+        .rx_flit_i      (rx_flit_i[p]),
+        .rx_credit_o    (rx_credit_o[p]),
+        .cand_o         (cand[p]),
+        .avoid_valid_o  (avoid_valid[p]),
+        .avoid_bank_o   (avoid_bank[p]),
+        .va_grant_i     (va_grant[p]),
+        .sa_grant_i     (sa_grant[p]),
+        .xbar_flit_o    (row_flit[p]),
+        .rx_head_valid_o(rx_head_valid[p]),
+        .rx_head_port_o (rx_head_port[p]),
+        .drop_o         (drop_event_o[p]),
+        .conflict_o     (conflict_event_o[p]),
+        .empty_o        (input_empty[p])
+    );
+  end
+
+  // Allocation
+  cj_vc_alloc #(
+      .Cfg(Cfg)
+  ) u_vc_alloc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cand_i        (cand),
+      .release_i     (release_vc),
+      .va_offer_o    (va_offer),
+      .va_grant_o    (va_grant),
+      .held_o        (held),
+      .request_port_o(request_port)
+  );
+
+  cj_switch_alloc #(
+      .Cfg(Cfg)
+  ) u_switch_alloc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cand_i       (cand),
+      .avoid_valid_i(avoid_valid),
+      .avoid_bank_i (avoid_bank),
+      .can_send_i   (can_send),
+      .col_free_i   (col_free),
+      .held_i       (held),
+      .va_offer_i   (va_offer),
+      .va_grant_i   (va_grant),
+      .sa_grant_o   (sa_grant),
+      .xbar_grant_o (xbar_grant),
+      .draw_o       (draw),
+      .release_o    (release_vc)
+  );
+
+  // Crossbar
+  cj_crossbar #(
+      .Cfg(Cfg)
+  ) u_crossbar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .grant_i    (xbar_grant),
+      .col_free_o (col_free),
+      .row_flit_i (row_flit),
+      .out_flit_o (column_flit),
+      .out_ready_i(column_ready),
+      .pending_o  (pending)
+  );
+
+  // Head and tail of every credit draw, from the candidate granted at that moment
+  always_comb begin
+    draw_head = '0;
+    draw_tail = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      logic [PortWidth-1:0] port;
+      logic [  VcWidth-1:0] out_vc;
+      port   = cand[i][sa_grant[i].vc].port;
+      out_vc = cand[i][sa_grant[i].vc].out_vc;
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (sa_grant[i].valid && 32'(port) == o && 32'(out_vc) == v) begin
+            draw_head[o][v] = draw_head[o][v] | cand[i][sa_grant[i].vc].head;
+            draw_tail[o][v] = draw_tail[o][v] | cand[i][sa_grant[i].vc].tail;
+          end
+        end
+      end
+    end
+  end
+
+  // A head in any receive register naming an output keeps that output awake
+  always_comb begin
+    head_waiting = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        if (rx_head_valid[i] && 32'(rx_head_port[i]) == o) begin
+          head_waiting[o] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Credit managers and output ports
+  for (genvar p = 0; p < NumPorts; p++) begin : g_output
+    role_e                                  role;
+    logic  [CountWidth-1:0]                 depth;
+    logic  [           1:0][CountWidth-1:0] class_cap;
+
+    assign role = cfg_i.port[p].role;
+
+    always_comb begin
+      unique case (role)
+        RoleGlobal: begin
+          depth     = CountWidth'(Cfg.deep_depth);
+          class_cap = cfg_i.class_cap_global;
+        end
+        RoleTerminal: begin
+          depth     = CountWidth'(Cfg.eject_depth);
+          class_cap = {TerminalCap, TerminalCap};
+        end
+        default: begin
+          depth     = CountWidth'(Cfg.shallow_depth);
+          class_cap = cfg_i.class_cap_local;
+        end
+      endcase
+    end
+
+    logic [NumVcs-1:0] counted_draw;
+
+    // Cut packets across a link restart
+    cj_link_guard #(
+        .Cfg(Cfg)
+    ) u_link_guard (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .link_up_i   (link_up_i[p]),
+        .draw_i      (draw[p]),
+        .draw_head_i (draw_head[p]),
+        .draw_tail_i (draw_tail[p]),
+        .draw_o      (counted_draw),
+        .flit_i      (column_flit[p]),
+        .ready_o     (column_ready[p]),
+        .flit_o      (port_flit[p]),
+        .port_ready_i(port_ready[p])
+    );
+
+    cj_credit_mgr #(
+        .Cfg(Cfg)
+    ) u_credit_mgr (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .link_up_i  (link_up_i[p]),
+        .depth_i    (depth),
+        .class_cap_i(class_cap),
+        .draw_i     (counted_draw),
+        .credit_i   (tx_credit_i[p]),
+        .can_send_o (can_send[p]),
+        .used_o     (credit_used_o[p]),
+        .idle_o     (credit_idle[p])
+    );
+
+    assign busy[p] = |held[p] || pending[p] || request_port[p] || head_waiting[p];
+
+    cj_output_port #(
+        .Cfg(Cfg)
+    ) u_output_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .idle_time_i  (cfg_i.idle_time),
+        .time_i       (time_q),
+        .flit_i       (port_flit[p]),
+        .ready_o      (port_ready[p]),
+        .tx_flit_o    (tx_flit_o[p]),
+        .busy_i       (busy[p]),
+        .sleep_req_o  (tx_sleep_req_o[p]),
+        .sleep_ack_i  (tx_sleep_ack_i[p]),
+        .link_up_i    (link_up_i[p]),
+        .flit_event_o (flit_out_event_o[p]),
+        .wake_event_o (wake_event_o[p]),
+        .sleep_event_o(sleep_event_o[p])
+    );
+
+    assign tx_valid[p] = tx_flit_o[p].valid;
+  end
+
+  // Status and received-flit events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_in_q    <= '0;
+      link_ready_q <= '0;
+      drained_q    <= 1'b0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        flit_in_q[p]    <= rx_flit_i[p].valid && link_up_i[p];
+        link_ready_q[p] <= input_empty[p] && !pending[p] && !tx_valid[p];
+      end
+      drained_q <= &input_empty && ~|pending && ~|tx_valid && &credit_idle;
+    end
+  end
+
+  assign flit_in_event_o = flit_in_q;
+  assign link_ready_o    = link_ready_q;
+  assign drained_o       = drained_q;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Loopback traffic must never turn around into the loopback port again
+  a_no_loop_on_loop :
+  assert property (rx_head_valid[Cfg.loop_port] |-> 32'(rx_head_port[Cfg.loop_port]) != Cfg.loop_port);
+`endif
+
+endmodule

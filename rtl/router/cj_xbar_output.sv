@@ -1,0 +1,114 @@
+// One crossbar output with its column of buffers.
+// Each grant to this output takes the next sequence number, several grants of
+// one cycle in row order, and the number travels with the flit into its column
+// buffer. The output drains whichever buffer head carries the drain pointer, so
+// flits leave in grant order whatever their row.
+module cj_xbar_output #(
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    localparam int unsigned NumPorts = Cfg.num_ports,
+    localparam int unsigned RowPorts = Cfg.subswitch,
+    localparam int unsigned NumRows = NumPorts / RowPorts,
+    localparam int unsigned SeqWidth = $clog2(NumRows * Cfg.column_depth),
+    localparam int unsigned RowCountWidth = $clog2(NumRows + 1)
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  cj_pkg::xbar_grant_t [ NumRows-1:0] grant_i,
+    input  cj_pkg::flit_t       [NumPorts-1:0] row_flit_i,
+    output logic                [ NumRows-1:0] col_free_o,
+    output cj_pkg::flit_t                      out_flit_o,
+    input  logic                               out_ready_i,
+    output logic                               pending_o
+);
+
+  logic                                            gated_clk;
+  logic                                            active;
+  logic          [      NumRows-1:0]               row_active;
+  logic          [      NumRows-1:0]               row_pending;
+  logic          [      NumRows-1:0]               row_match;
+  logic          [      NumRows-1:0]               row_pop;
+  logic          [      NumRows-1:0][SeqWidth-1:0] row_seq;
+  cj_pkg::flit_t [      NumRows-1:0]               row_head;
+  logic          [     SeqWidth-1:0]               next_seq_q;
+  logic          [     SeqWidth-1:0]               drain_seq_q;
+  logic          [RowCountWidth-1:0]               grant_count;
+  logic                                            pop;
+
+  // Sequence numbers in row order
+  always_comb begin
+    grant_count = '0;
+    for (int r = 0; r < NumRows; r++) begin
+      row_seq[r]  = next_seq_q + SeqWidth'(grant_count);
+      grant_count = grant_count + RowCountWidth'(grant_i[r].valid);
+    end
+  end
+
+  // Drain select
+  always_comb begin
+    out_flit_o = '0;
+    for (int r = 0; r < NumRows; r++) begin
+      if (row_match[r]) begin
+        out_flit_o = out_flit_o | row_head[r];
+      end
+    end
+  end
+
+  assign pop       = out_flit_o.valid && out_ready_i;
+  assign row_pop   = pop ? row_match : '0;
+  assign pending_o = |row_pending;
+  assign active    = |row_active;
+
+  // Parent gate of the column, open during reset like the buffer gates
+  cj_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (active || !rst_ni),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
+
+  always_ff @(posedge gated_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_seq_q  <= '0;
+      drain_seq_q <= '0;
+    end else begin
+      next_seq_q <= next_seq_q + SeqWidth'(grant_count);
+      if (pop) begin
+        drain_seq_q <= drain_seq_q + 1'b1;
+      end
+    end
+  end
+
+  // Column buffers
+  for (genvar r = 0; r < NumRows; r++) begin : g_row
+    cj_column_buffer #(
+        .Cfg     (Cfg),
+        .SeqWidth(SeqWidth)
+    ) u_buffer (
+        .clk_i      (gated_clk),
+        .rst_ni     (rst_ni),
+        .grant_i    (grant_i[r]),
+        .grant_seq_i(row_seq[r]),
+        .row_flit_i (row_flit_i[r*RowPorts+:RowPorts]),
+        .drain_seq_i(drain_seq_q),
+        .pop_i      (row_pop[r]),
+        .free_o     (col_free_o[r]),
+        .pending_o  (row_pending[r]),
+        .match_o    (row_match[r]),
+        .head_flit_o(row_head[r]),
+        .active_o   (row_active[r])
+    );
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Drain checks
+  a_one_match :
+  assert property ($onehot0(row_match));
+  a_pending_when_valid :
+  assert property (out_flit_o.valid |-> pending_o);
+`endif
+
+endmodule
