@@ -362,7 +362,7 @@ Timeouts and late responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A line request whose response has not arrived times out no earlier than ``TIMEOUT`` cycles after it took its
-entry and no later than ``TIMEOUT`` + 1024 cycles. It completes with SLVERR, its entry is freed and it is
+entry and no later than ``TIMEOUT`` + 1,536 cycles, not counting cycles in which completions hold the timeout sweep. It completes with SLVERR, its entry is freed and it is
 counted in ``TIMEOUTS``. ``TIMEOUT`` = 0 disables timeouts.
 
 A response is dropped with its data and counted in ``LATE_RESPONSES`` when its incarnation differs from
@@ -383,7 +383,8 @@ address of the request with all 48 bits, node field included, so the memory deco
 burst of 32 bytes per beat. A write is a two-beat INCR burst with WSTRB from the mask, or a single beat at the
 half of the line that its one data flit carries. AxPROT, AxCACHE and AxQOS come from the head, AxLOCK is 0 and
 the AXI ID is the target-table entry (0 to 63). Up to 64 transactions are outstanding, and the memory may
-answer in any order. SLVERR and DECERR are passed back unchanged, and the memory must not answer EXOKAY
+answer in any order, but the two beats of one read burst must come back to back (a read data interleaving
+depth of 1). SLVERR and DECERR are passed back unchanged, and the memory must not answer EXOKAY
 because AxLOCK is 0. A read response carries the worse of its two RRESP beats.
 
 A request is taken from the network only while a target-table entry is free. By then its age includes the

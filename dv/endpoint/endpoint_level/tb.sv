@@ -1,0 +1,588 @@
+// Endpoint-level test: three endpoints of one router joined by a router model
+`timescale 1ns / 1ps
+
+module tb;
+  import cj_pkg::*;
+  import ep_ref_pkg::*;
+  import ep_bfm_pkg::*;
+
+  logic clk;
+  logic rst_ni;
+  router_cfg_t cfg;
+  axi_req_t slv_req[NumEndpoints];
+  axi_resp_t slv_resp[NumEndpoints];
+  axi_req_t mst_req[NumEndpoints];
+  axi_resp_t mst_resp[NumEndpoints];
+  flit_t tx_flit[NumEndpoints];
+  credit_t tx_credit[NumEndpoints];
+  flit_t rx_flit[NumEndpoints];
+  credit_t rx_credit[NumEndpoints];
+  logic drained[NumEndpoints];
+  logic [5:0] events[NumEndpoints];
+  int event_count[NumEndpoints][6];
+
+  for (genvar e = 0; e < NumEndpoints; e++) begin : g_endpoint
+    cj_endpoint #(
+        .TermIndex(term_of(e))
+    ) u_endpoint (
+        .clk_i(clk),
+        .rst_ni(rst_ni),
+        .cfg_i(cfg),
+        .slv_req_i(slv_req[e]),
+        .slv_resp_o(slv_resp[e]),
+        .mst_req_o(mst_req[e]),
+        .mst_resp_i(mst_resp[e]),
+        .tx_flit_o(tx_flit[e]),
+        .tx_credit_i(tx_credit[e]),
+        .rx_flit_i(rx_flit[e]),
+        .rx_credit_o(rx_credit[e]),
+        .event_request_o(events[e][0]),
+        .event_timeout_o(events[e][1]),
+        .event_late_o(events[e][2]),
+        .event_decerr_o(events[e][3]),
+        .event_lifetime_drop_o(events[e][4]),
+        .event_route_drop_o(events[e][5]),
+        .drained_o(drained[e])
+    );
+  end
+
+  ep_memory_ref memref;
+  ep_network net;
+  ep_master masters[NumEndpoints];
+  ep_memory memories[NumEndpoints];
+  longint now;
+  longint max_cycles;
+  bit models_ready;
+  bit was_in_reset;
+  int enable_low_cycles;
+  int reset_count;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic router_cfg_t initial_cfg();
+    router_cfg_t value;
+    value = '0;
+    value.group_id = OwnGroup;
+    value.router_id = OwnRouter;
+    value.num_groups = (GroupWidth + 1)'(GroupCount);
+    value.num_routers = (RouterWidth + 1)'(RouterCount);
+    for (int p = 0; p < 32; p++) begin
+      if (p < 8) value.port[p].role = RoleTerminal;
+      else if (p < 23) begin
+        value.port[p].role = RoleLocal;
+        value.port[p].neighbour = LinkWidth'(p - 8);
+      end else if (p < 31) begin
+        value.port[p].role = RoleGlobal;
+        value.port[p].neighbour = LinkWidth'(p - 23);
+      end else value.port[p].role = RoleLoopback;
+    end
+    for (int a = 0; a < MaxRouters; a++) for (int b = 0; b < MaxRouters; b++) value.localport[a][b] = PortWidth'(8 + b);
+    for (int j = 0; j < MaxLinks; j++) begin
+      value.owner[j].router = RouterWidth'(j % RouterCount);
+      value.owner[j].port   = PortWidth'(23 + (j / RouterCount) % 8);
+    end
+    value.class_cap_local[0] = CountWidth'(43);
+    value.class_cap_local[1] = CountWidth'(43);
+    value.class_cap_global[0] = CountWidth'(379);
+    value.class_cap_global[1] = CountWidth'(379);
+    value.mode[0] = ModeMinimal;
+    value.mode[1] = ModeMinimal;
+    value.sleep_penalty = CountWidth'(32);
+    value.wake_latency = 16'd64;
+    value.lifetime = 16'h4000;
+    value.timeout = 20'h10000;
+    value.incarnation = 8'h31;
+    value.enable = 1'b1;
+    return value;
+  endfunction
+
+  // Outputs that must be low while in reset
+  function automatic void check_reset_outputs();
+    for (int e = 0; e < NumEndpoints; e++) begin
+      if (slv_resp[e].aw_ready || slv_resp[e].w_ready || slv_resp[e].ar_ready || slv_resp[e].b_valid ||
+          slv_resp[e].r_valid)
+        fail($sformatf("endpoint %0d: initiator ready or valid high in reset", e));
+      if (mst_req[e].aw_valid || mst_req[e].w_valid || mst_req[e].ar_valid || mst_req[e].b_ready || mst_req[e].r_ready)
+        fail($sformatf("endpoint %0d: memory port ready or valid high in reset", e));
+      if (tx_flit[e].valid || rx_credit[e].valid) fail($sformatf("endpoint %0d: flit or credit sent in reset", e));
+    end
+    pass_check();
+  endfunction
+
+  // Models step once per edge on the values sampled before it
+  always @(posedge clk) begin
+    now = now + 1;
+    if (models_ready) begin
+      net.now = now;
+      net.cfg = cfg;
+      for (int e = 0; e < NumEndpoints; e++) begin
+        masters[e].now  = now;
+        memories[e].now = now;
+      end
+      if (!rst_ni) begin
+        check_reset_outputs();
+        if (!was_in_reset) begin
+          for (int e = 0; e < NumEndpoints; e++) begin
+            masters[e].reset();
+            memories[e].reset();
+          end
+          net.reset();
+        end
+        was_in_reset = 1;
+      end else begin
+        was_in_reset = 0;
+        for (int e = 0; e < NumEndpoints; e++)
+        for (int k = 0; k < 6; k++) if (events[e][k] === 1'b1) event_count[e][k]++;
+
+        // Initiator ports stop taking requests while ENABLE is low
+        if (!cfg.enable) enable_low_cycles++;
+        else enable_low_cycles = 0;
+        for (int e = 0; e < NumEndpoints; e++)
+        if (enable_low_cycles > 1 && ((slv_req[e].aw_valid && slv_resp[e].aw_ready) ||
+                                        (slv_req[e].ar_valid && slv_resp[e].ar_ready)))
+          fail($sformatf("endpoint %0d accepted a request with ENABLE low", e));
+
+        for (int e = 0; e < NumEndpoints; e++) masters[e].step(slv_resp[e]);
+        for (int e = 0; e < NumEndpoints; e++) net.receive(e, tx_flit[e]);
+        for (int e = 0; e < NumEndpoints; e++) memories[e].step(mst_req[e]);
+        net.step(rx_credit);
+      end
+      for (int e = 0; e < NumEndpoints; e++) begin
+        slv_req[e]   <= masters[e].req;
+        mst_resp[e]  <= memories[e].rsp;
+        rx_flit[e]   <= net.rx_flit[e];
+        tx_credit[e] <= net.tx_credit[e];
+      end
+    end
+    if (now > max_cycles) begin
+      fail($sformatf("watchdog: %0d cycles", now));
+      dump_state();
+      $fatal(1, "watchdog expired after %0d cycles", now);
+    end
+  end
+
+  // Where a hang sits
+  function automatic void dump_state();
+    for (int e = 0; e < NumEndpoints; e++) begin
+      int reads, writes;
+      reads  = 0;
+      writes = 0;
+      for (int id = 0; id < 256; id++) begin
+        reads += masters[e].read_out[id].size();
+        writes += masters[e].write_out[id].size();
+      end
+      $display("master %0d: %0d to generate, %0d in flight, %0d reads and %0d writes issued, AR %0d AW %0d W %0d", e,
+               masters[e].bursts_left, masters[e].in_flight, reads, writes, masters[e].ar_current != null,
+               masters[e].aw_current != null, masters[e].w_order.size());
+      $display("memory %0d: %0d outstanding; network: %0d waiting, %0d credits queued, in %p out %p", e,
+               memories[e].outstanding, net.waiting[e].size(), net.credit_vc[e].size(), net.in_used[e],
+               net.out_used[e]);
+    end
+    $display("network: %0d held, %0d requests in flight", net.held.size(), net.inflight.size());
+  endfunction
+
+  function automatic bit all_idle();
+    for (int e = 0; e < NumEndpoints; e++) if (!masters[e].idle() || !memories[e].idle()) return 0;
+    return net.quiet();
+  endfunction
+
+  function automatic string line_states(ep_burst burst);
+    string text;
+    text = "";
+    foreach (burst.lines[l])
+    text = {
+      text,
+      $sformatf(
+          " [line %h sent %0d@%0d seen %0d dropped %0d delivered %0d@%0d]",
+          burst.lines[l].line,
+          burst.lines[l].sent,
+          burst.lines[l].sent_time,
+          burst.lines[l].response_seen,
+          burst.lines[l].dropped,
+          burst.lines[l].delivered,
+          burst.lines[l].delivered_time
+      )
+    };
+    return text;
+  endfunction
+
+  // A burst waiting far beyond TIMEOUT means a lost response
+  function automatic void check_progress(longint limit);
+    for (int e = 0; e < NumEndpoints; e++)
+    for (int id = 0; id < 256; id++) begin
+      if (masters[e].read_out[id].size() != 0 && now - masters[e].read_out[id][0].issue_time > limit)
+        fail($sformatf(
+             "master %0d: read ID %0d outstanding for %0d cycles:%s",
+             e,
+             id,
+             now - masters[e].read_out[id][0].issue_time,
+             line_states(
+                 masters[e].read_out[id][0]
+             )
+             ));
+      if (masters[e].write_out[id].size() != 0 && now - masters[e].write_out[id][0].issue_time > limit)
+        fail($sformatf(
+             "master %0d: write ID %0d outstanding for %0d cycles:%s",
+             e,
+             id,
+             now - masters[e].write_out[id][0].issue_time,
+             line_states(
+                 masters[e].write_out[id][0]
+             )
+             ));
+    end
+  endfunction
+
+  task automatic wait_idle(longint limit);
+    while (!all_idle()) begin
+      @(posedge clk);
+      if (limit > 0 && now % 256 == 0) check_progress(limit);
+    end
+  endtask
+
+  task automatic apply_reset(int cycles, bit probe);
+    ep_burst read_probe, write_probe;
+    @(posedge clk);
+    rst_ni <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    cfg.incarnation = cfg.incarnation + 8'd1;
+    for (int e = 0; e < NumEndpoints; e++) masters[e].epoch++;
+
+    // Requests presented before the release must wait for it
+    if (probe) begin
+      read_probe = masters[0].make_burst(0);
+      masters[0].in_flight++;
+      masters[0].ar_current = read_probe;
+      masters[0].req.ar_valid = 1'b1;
+      masters[0].req.ar = read_probe.ax;
+      write_probe = masters[1].make_burst(1);
+      masters[1].in_flight++;
+      masters[1].aw_current = write_probe;
+      masters[1].w_order.push_back(write_probe);
+      masters[1].req.aw_valid = 1'b1;
+      masters[1].req.aw = write_probe.ax;
+      masters[1].req.w_valid = 1'b1;
+      masters[1].req.w.data = write_probe.wdata[0];
+      masters[1].req.w.strb = write_probe.wstrb[0];
+      masters[1].req.w.last = (write_probe.beats() == 1);
+      @(posedge clk);
+    end
+    rst_ni <= 1'b1;
+    reset_count++;
+  endtask
+
+  // Plusarg knobs shared by the scenarios
+  task automatic setup_random(int bursts);
+    int value;
+    for (int e = 0; e < NumEndpoints; e++) begin
+      masters[e].bursts_left = bursts;
+      masters[e].max_outstanding = 24;
+      masters[e].num_ids = 8;
+      masters[e].max_len = 15;
+      masters[e].window = 2048;
+      masters[e].decerr_percent = 4;
+      masters[e].shared_percent = 5;
+      masters[e].error_percent = 5;
+      memories[e].latency_max = 40;
+      memories[e].ready_percent = 70;
+      if ($test$plusargs("mem_interleave")) memories[e].interleave = 1;
+      if ($value$plusargs("len=%d", value)) masters[e].max_len = value;
+    end
+    net.delay_max = 30;
+    net.credit_delay_max = 4;
+    net.send_percent = 80;
+    net.body_gap_max = 2;
+    if ($value$plusargs("timeout=%d", value)) cfg.timeout = 20'(value);
+    if ($value$plusargs("cap_local=%d", value)) begin
+      cfg.class_cap_local[0] = CountWidth'(value);
+      cfg.class_cap_local[1] = CountWidth'(value);
+    end
+  endtask
+
+  task automatic toggle_enable();
+    repeat (20) begin
+      repeat (pick(200, 600)) @(posedge clk);
+      cfg.enable = 1'b0;
+      repeat (pick(20, 120)) @(posedge clk);
+      cfg.enable = 1'b1;
+    end
+  endtask
+
+  task automatic run_scenario(string scenario);
+    int bursts;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 300;
+    case (scenario)
+      "random": begin
+        setup_random(bursts);
+        if ($test$plusargs("enable_toggle"))
+          fork
+            toggle_enable();
+          join_none
+        wait_idle(0);
+      end
+
+      // Both endpoints write to each other behind stalled memories and slow credits
+      "storm": begin
+        for (int e = 0; e < 2; e++) begin
+          masters[e].bursts_left = bursts;
+          masters[e].target_mask = 1 << (1 - e);
+          masters[e].write_percent = 85;
+          masters[e].full_lines = 1;
+          masters[e].max_len = 15;
+          masters[e].max_outstanding = 64;
+          masters[e].num_ids = 16;
+          masters[e].window = 8192;
+          masters[e].ready_percent = 60;
+          memories[e].ready_percent = 25;
+          memories[e].latency_min = 20;
+          memories[e].latency_max = 300;
+          memories[e].stall_percent = 1;
+          memories[e].stall_max = 400;
+        end
+        net.credit_delay_max = 60;
+        net.send_percent = 70;
+        net.delay_max = 10;
+        wait_idle(0);
+      end
+
+      // Writes for one cluster interleaved flit by flit on different VCs
+      "dr7": begin
+        for (int e = 0; e < 2; e++) begin
+          masters[e].bursts_left = bursts;
+          masters[e].target_mask = 1 << 2;
+          masters[e].write_percent = 70;
+          masters[e].max_outstanding = 32;
+          masters[e].window = 1024;
+        end
+        net.vc_mix = 1;
+        net.interleave = 1;
+        net.body_gap_max = 0;
+        net.delay_max = 6;
+        wait_idle(0);
+      end
+
+      // One ID fills the table while responses are held, then they race the timeout
+      "tablefull": begin
+        longint stall_start;
+        cfg.timeout = 20'd6000;
+        masters[0].bursts_left = 700;
+        masters[0].fixed_id = 8'h42;
+        masters[0].write_percent = 0;
+        masters[0].target_mask = 1 << 1;
+        masters[0].max_len = 1;
+        masters[0].max_outstanding = 1000;
+        masters[0].valid_percent = 100;
+        masters[0].window = 16384;
+        net.hold_for[0] = 1;
+        net.body_gap_max = 8;
+        stall_start = now;
+        while (net.requests_sent[0] < TrackEntries) begin
+          int last_count;
+          last_count = net.requests_sent[0];
+          @(posedge clk);
+          if (now % 2000 == 0)
+            $display(
+                "tablefull: cycle %0d, %0d line requests sent, %0d responses handed",
+                now,
+                net.requests_sent[0],
+                net.responses_handed[0]
+            );
+          if (net.requests_sent[0] != last_count) stall_start = now;
+          else if (now - stall_start > 1000) begin
+            fail($sformatf("initiator stalled with %0d line requests in use", net.requests_sent[0]));
+            break;
+          end
+          if (net.requests_sent[0] - net.responses_handed[0] > TrackEntries)
+            fail($sformatf("%0d line requests outstanding", net.requests_sent[0] - net.responses_handed[0]));
+        end
+        $display("tablefull: %0d line requests sent by cycle %0d", net.requests_sent[0], now);
+        stall_start = now;
+        repeat (400) @(posedge clk);
+        if (net.requests_sent[0] != TrackEntries)
+          fail($sformatf("%0d line requests with %0d entries", net.requests_sent[0], TrackEntries));
+        else if (masters[0].ar_current == null) fail("AR not stalled with the table full");
+        else pass_check();
+
+        // Release each response at a spread of offsets around its timeout
+        net.hold_for[0] = 0;
+        while (net.held.size() != 0) begin
+          ep_packet packet;
+          packet = net.held.pop_front();
+          packet.ready_time = packet.line.sent_time + 6000 + pick(-700, 1500);
+          if (packet.ready_time < now) packet.ready_time = now + pick(0, 50);
+          net.waiting[packet.dest].push_back(packet);
+        end
+        wait_idle(6000 + 1024 + 3000);
+        $display("tablefull: stalled at %0d, %0d lines timed out", stall_start, masters[0].slverr_lines);
+      end
+
+      // Dropped and late responses time out into SLVERR
+      "timeout": begin
+        cfg.timeout = 20'd3000;
+        for (int e = 0; e < NumEndpoints; e++) begin
+          masters[e].bursts_left = bursts / 3;
+          masters[e].max_outstanding = 6;
+          masters[e].action_percent = 30;
+          masters[e].action_choices = '{ActDrop, ActLate};
+          masters[e].max_len = 3;
+        end
+        net.delay_max = 20;
+
+        // Same-line writes of one ID time out one after the other
+        wait_idle(4 * (3000 + 1024) + 2000);
+      end
+
+      // Responses with a stale incarnation or generation are dropped
+      "stale": begin
+        setup_random(bursts / 2);
+        for (int e = 0; e < NumEndpoints; e++) begin
+          masters[e].action_percent = 40;
+          masters[e].action_choices = '{ActStale};
+          masters[e].decerr_percent = 0;
+        end
+        wait_idle(0);
+      end
+
+      "decerr": begin
+        for (int e = 0; e < NumEndpoints; e++) begin
+          masters[e].bursts_left = bursts / 3;
+          masters[e].decerr_percent = 100;
+          masters[e].max_len = 31;
+        end
+        wait_idle(0);
+        if (net.flits_in != 0) fail($sformatf("%0d flits injected for decode errors", net.flits_in));
+        else pass_check();
+      end
+
+      // Reset under traffic, a request waiting at the release, and replayed stale responses
+      "reset": begin
+        int resets;
+        if (!$value$plusargs("resets=%d", resets)) resets = 2;
+        setup_random(bursts);
+        for (int r = 0; r < resets; r++) begin
+          repeat (pick(1500, 4000)) @(posedge clk);
+          apply_reset(pick(2, 9), 1);
+          setup_random(bursts);
+          repeat (100) @(posedge clk);
+          net.replay_stale();
+        end
+        wait_idle(0);
+      end
+
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+  endtask
+
+  initial begin
+    string scenario;
+    int total_bursts, total_beats, total_decerr, quiet_cycles;
+    rst_ni = 1'b1;
+    now = 0;
+    models_ready = 0;
+    was_in_reset = 0;
+    enable_low_cycles = 0;
+    reset_count = 0;
+    for (int e = 0; e < NumEndpoints; e++) for (int k = 0; k < 6; k++) event_count[e][k] = 0;
+    cfg = initial_cfg();
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    void'($value$plusargs("print_limit=%d", print_limit));
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    memref = new();
+    net = new();
+    for (int e = 0; e < NumEndpoints; e++) begin
+      memories[e] = new(e, net);
+      masters[e]  = new(e, memref, net);
+    end
+    for (int e = 0; e < NumEndpoints; e++) begin
+      slv_req[e]   = '0;
+      mst_resp[e]  = '0;
+      rx_flit[e]   = '0;
+      tx_credit[e] = '0;
+    end
+    models_ready = 1;
+    #1 rst_ni = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_ni <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    run_scenario(scenario);
+
+    // Everything returns home once idle
+    quiet_cycles = 0;
+    while (quiet_cycles < 300) begin
+      @(posedge clk);
+      quiet_cycles++;
+    end
+    if (!net.credits_home()) fail($sformatf("credits not home: in %p out %p", net.in_used, net.out_used));
+    for (int e = 0; e < NumEndpoints; e++) begin
+      if (net.expected[e].size() != 0)
+        fail($sformatf("endpoint %0d: %0d issued line requests never sent", e, net.expected[e].size()));
+      if (net.delivered[e].size() != 0)
+        fail($sformatf("endpoint %0d: %0d delivered requests never executed", e, net.delivered[e].size()));
+      if (drained[e] !== 1'b1) fail($sformatf("endpoint %0d: drained_o low when idle", e));
+    end
+    if (net.inflight.size() != 0) fail($sformatf("%0d requests never answered", net.inflight.size()));
+
+    // Event pulses against what the models saw
+    for (int e = 0; e < NumEndpoints; e++) begin
+      if (event_count[e][4] != 0 || event_count[e][5] != 0)
+        fail($sformatf("endpoint %0d: %0d lifetime drops, %0d route drops", e, event_count[e][4], event_count[e][5]));
+      if (reset_count == 0) begin
+        if (event_count[e][0] != net.total_requests[e])
+          fail($sformatf(
+               "endpoint %0d: %0d request events for %0d line requests", e, event_count[e][0], net.total_requests[e]));
+        if (event_count[e][3] != masters[e].decerr_done)
+          fail($sformatf(
+               "endpoint %0d: %0d decode error events for %0d DECERR bursts",
+               e,
+               event_count[e][3],
+               masters[e].decerr_done
+               ));
+        if (event_count[e][2] < net.late_must[e] || event_count[e][2] > net.late_must[e] + net.late_may[e])
+          fail($sformatf(
+               "endpoint %0d: %0d late events, expected %0d to %0d",
+               e,
+               event_count[e][2],
+               net.late_must[e],
+               net.late_must[e] + net.late_may[e]
+               ));
+        if (event_count[e][1] < net.timeout_must[e] || (cfg.timeout == 0 && event_count[e][1] != 0))
+          fail($sformatf(
+               "endpoint %0d: %0d timeout events, at least %0d expected", e, event_count[e][1], net.timeout_must[e]));
+      end else if (event_count[e][2] < net.late_must[e]) begin
+        fail($sformatf("endpoint %0d: %0d late events, at least %0d expected", e, event_count[e][2], net.late_must[e]));
+      end
+      pass_check();
+    end
+
+    total_bursts = 0;
+    total_beats  = 0;
+    total_decerr = 0;
+    for (int e = 0; e < NumEndpoints; e++) begin
+      total_bursts += masters[e].bursts_done;
+      total_beats += masters[e].beats_checked;
+      total_decerr += masters[e].decerr_done;
+    end
+    $display("scenario %s: %0d bursts, %0d R beats, %0d DECERR bursts, %0d checks, %0d forged, %0d dropped, %0d late",
+             scenario, total_bursts, total_beats, total_decerr, check_count, net.forged_count, net.dropped_count,
+             net.late_count);
+    for (int e = 0; e < NumEndpoints; e++)
+    $display(
+        "endpoint %0d events: requests %0d timeouts %0d late %0d decerr %0d",
+        e,
+        event_count[e][0],
+        event_count[e][1],
+        event_count[e][2],
+        event_count[e][3]
+    );
+    $display("cycles %0d, flits in %0d out %0d, memory peak outstanding %0d/%0d/%0d", now, net.flits_in, net.flits_out,
+             memories[0].peak_outstanding, memories[1].peak_outstanding, memories[2].peak_outstanding);
+    if (error_count == 0 && check_count > 0 && total_bursts > 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", error_count);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/endpoint.f
+dv/endpoint/ep_ref_pkg.sv
+dv/endpoint/ep_bfm_pkg.sv
+dv/endpoint/endpoint_level/tb.sv

@@ -1,0 +1,2 @@
+-f rtl/endpoint.f
+dv/unit/ep_target_netif/tb.sv

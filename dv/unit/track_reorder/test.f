@@ -1,0 +1,2 @@
+-f rtl/endpoint.f
+dv/unit/track_reorder/tb.sv

@@ -1,0 +1,131 @@
+// Endpoint engine of one cluster on terminal port TermIndex
+module cj_endpoint #(
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    parameter type axi_req_t = cj_pkg::axi_req_t,
+    parameter type axi_resp_t = cj_pkg::axi_resp_t,
+    parameter int unsigned TermIndex = 0
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  cj_pkg::router_cfg_t cfg_i,
+    input  axi_req_t            slv_req_i,
+    output axi_resp_t           slv_resp_o,
+    output axi_req_t            mst_req_o,
+    input  axi_resp_t           mst_resp_i,
+    output cj_pkg::flit_t       tx_flit_o,
+    input  cj_pkg::credit_t     tx_credit_i,
+    input  cj_pkg::flit_t       rx_flit_i,
+    output cj_pkg::credit_t     rx_credit_o,
+    output logic                event_request_o,
+    output logic                event_timeout_o,
+    output logic                event_late_o,
+    output logic                event_decerr_o,
+    output logic                event_lifetime_drop_o,
+    output logic                event_route_drop_o,
+    output logic                drained_o
+);
+
+  import cj_pkg::*;
+
+  flit_t request_flit;
+  logic  request_ready;
+  flit_t response_flit;
+  logic  response_ready;
+  flit_t target_in_flit;
+  logic  target_in_ready;
+  flit_t target_out_flit;
+  logic  target_out_ready;
+  logic  initiator_drained;
+  logic  target_idle;
+  logic  netif_idle;
+
+  // Initiator side
+  cj_ep_initiator #(
+      .Cfg       (Cfg),
+      .axi_req_t (axi_req_t),
+      .axi_resp_t(axi_resp_t)
+  ) u_initiator (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .terminal_i     (TermWidth'(TermIndex)),
+      .axi_req_i      (slv_req_i),
+      .axi_resp_o     (slv_resp_o),
+      .req_flit_o     (request_flit),
+      .req_ready_i    (request_ready),
+      .resp_flit_i    (response_flit),
+      .resp_ready_o   (response_ready),
+      .event_request_o(event_request_o),
+      .event_timeout_o(event_timeout_o),
+      .event_late_o   (event_late_o),
+      .event_decerr_o (event_decerr_o),
+      .drained_o      (initiator_drained)
+  );
+
+  // Target side
+  cj_ep_target #(
+      .Cfg       (Cfg),
+      .axi_req_t (axi_req_t),
+      .axi_resp_t(axi_resp_t),
+      .TermIndex (TermIndex)
+  ) u_target (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .req_flit_i (target_in_flit),
+      .req_ready_o(target_in_ready),
+      .rsp_flit_o (target_out_flit),
+      .rsp_ready_i(target_out_ready),
+      .mst_req_o  (mst_req_o),
+      .mst_resp_i (mst_resp_i),
+      .drop_o     (event_lifetime_drop_o),
+      .idle_o     (target_idle)
+  );
+
+  // Network interface
+  cj_ep_netif #(
+      .Cfg      (Cfg),
+      .TermIndex(TermIndex)
+  ) u_netif (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .inject_req_flit_i (request_flit),
+      .inject_req_ready_o(request_ready),
+      .inject_rsp_flit_i (target_out_flit),
+      .inject_rsp_ready_o(target_out_ready),
+      .eject_req_flit_o  (target_in_flit),
+      .eject_req_ready_i (target_in_ready),
+      .eject_rsp_flit_o  (response_flit),
+      .eject_rsp_ready_i (response_ready),
+      .tx_flit_o         (tx_flit_o),
+      .tx_credit_i       (tx_credit_i),
+      .rx_flit_i         (rx_flit_i),
+      .rx_credit_o       (rx_credit_o),
+      .route_drop_o      (event_route_drop_o),
+      .idle_o            (netif_idle)
+  );
+
+  assign drained_o = initiator_drained && target_idle && netif_idle;
+
+  if (TermIndex >= Cfg.num_terminals) begin : g_bad_terminal
+    $error("cj_endpoint: terminal %0d is not a cluster terminal", TermIndex);
+  end
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the check reads the source field only
+  head_t tx_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign tx_head = head_t'(tx_flit_o.data);
+
+  a_responses_sink :
+  assert property (response_flit.valid |-> response_ready);
+  a_sent_from_this_terminal :
+  assert property (tx_flit_o.valid && tx_flit_o.head |-> tx_head.src.term == TermWidth'(TermIndex));
+`endif
+
+endmodule

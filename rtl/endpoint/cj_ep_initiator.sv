@@ -1,0 +1,178 @@
+// Endpoint initiator side: request path, tracking table and reorder buffer.
+// Request flits leave with their head filled in except lookahead, route state and VC, which the
+// network interface sets. Response packets must arrive whole, their flits back to back.
+module cj_ep_initiator #(
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    parameter type axi_req_t = cj_pkg::axi_req_t,
+    parameter type axi_resp_t = cj_pkg::axi_resp_t
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  cj_pkg::router_cfg_t                         cfg_i,
+    input  logic                [cj_pkg::TermWidth-1:0] terminal_i,
+    input  axi_req_t                                    axi_req_i,
+    output axi_resp_t                                   axi_resp_o,
+    output cj_pkg::flit_t                               req_flit_o,
+    input  logic                                        req_ready_i,
+    input  cj_pkg::flit_t                               resp_flit_i,
+    output logic                                        resp_ready_o,
+    output logic                                        event_request_o,
+    output logic                                        event_timeout_o,
+    output logic                                        event_late_o,
+    output logic                                        event_decerr_o,
+    output logic                                        drained_o
+);
+
+  import cj_pkg::*;
+
+  localparam int unsigned IndexWidth = $clog2(Cfg.track_entries);
+  localparam int unsigned HashWidth = $clog2(Cfg.filter_buckets);
+
+  typedef logic [IndexWidth-1:0] index_t;
+
+  logic                       alloc_valid;
+  logic                       alloc_ready;
+  ep_line_t                   alloc_line;
+  logic     [  HashWidth-1:0] alloc_hash;
+  index_t                     alloc_index;
+  logic     [TagGenWidth-1:0] alloc_generation;
+  logic                       release_valid;
+  logic     [  HashWidth-1:0] release_hash;
+  logic                       request_idle;
+
+  cj_ep_request #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t)
+  ) u_request (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .terminal_i        (terminal_i),
+      .axi_req_i         (axi_req_i),
+      .aw_ready_o        (axi_resp_o.aw_ready),
+      .ar_ready_o        (axi_resp_o.ar_ready),
+      .w_ready_o         (axi_resp_o.w_ready),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_ready_i     (alloc_ready),
+      .alloc_line_o      (alloc_line),
+      .alloc_hash_o      (alloc_hash),
+      .alloc_index_i     (alloc_index),
+      .alloc_generation_i(alloc_generation),
+      .release_valid_i   (release_valid),
+      .release_hash_i    (release_hash),
+      .req_flit_o        (req_flit_o),
+      .req_ready_i       (req_ready_i),
+      .event_request_o   (event_request_o),
+      .event_decerr_o    (event_decerr_o),
+      .idle_o            (request_idle)
+  );
+
+  flit_t                       rx_flit;
+  logic                        next_write_valid;
+  index_t                      next_write_index;
+  logic                        next_write_word;
+  logic                        write_valid;
+  index_t                      write_index;
+  logic                        write_word;
+  logic        [FlitWidth-1:0] write_data;
+  logic        [          1:0] ready_valid;
+  logic        [          1:0] ready_pop;
+  index_t      [          1:0] ready_index;
+  logic        [          1:0] line_read;
+  index_t      [          1:0] line_index;
+  ep_deliver_t [          1:0] line_info;
+  index_t      [          1:0] line_next;
+  resp_e       [          1:0] line_resp;
+  logic        [          1:0] free_valid;
+  logic        [          1:0] free_ready;
+  index_t      [          1:0] free_index;
+  ep_deliver_t [          1:0] free_info;
+  logic                        track_empty;
+  logic                        reorder_idle;
+
+  cj_ep_track #(
+      .Cfg(Cfg)
+  ) u_track (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_ready_o     (alloc_ready),
+      .alloc_line_i      (alloc_line),
+      .alloc_hash_i      (alloc_hash),
+      .alloc_index_o     (alloc_index),
+      .alloc_generation_o(alloc_generation),
+      .release_valid_o   (release_valid),
+      .release_hash_o    (release_hash),
+      .rx_flit_i         (rx_flit),
+      .next_write_valid_o(next_write_valid),
+      .next_write_index_o(next_write_index),
+      .next_write_word_o (next_write_word),
+      .write_valid_o     (write_valid),
+      .write_index_o     (write_index),
+      .write_word_o      (write_word),
+      .write_data_o      (write_data),
+      .ready_valid_o     (ready_valid),
+      .ready_pop_i       (ready_pop),
+      .ready_index_o     (ready_index),
+      .line_read_i       (line_read),
+      .line_index_i      (line_index),
+      .line_info_o       (line_info),
+      .line_next_o       (line_next),
+      .line_resp_o       (line_resp),
+      .free_valid_i      (free_valid),
+      .free_ready_o      (free_ready),
+      .free_index_i      (free_index),
+      .free_info_i       (free_info),
+      .event_timeout_o   (event_timeout_o),
+      .event_late_o      (event_late_o),
+      .empty_o           (track_empty)
+  );
+
+  cj_ep_reorder #(
+      .Cfg       (Cfg),
+      .axi_req_t (axi_req_t),
+      .axi_resp_t(axi_resp_t)
+  ) u_reorder (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .resp_flit_i       (resp_flit_i),
+      .resp_ready_o      (resp_ready_o),
+      .rx_flit_o         (rx_flit),
+      .next_write_valid_i(next_write_valid),
+      .next_write_index_i(next_write_index),
+      .next_write_word_i (next_write_word),
+      .write_valid_i     (write_valid),
+      .write_index_i     (write_index),
+      .write_word_i      (write_word),
+      .write_data_i      (write_data),
+      .ready_valid_i     (ready_valid),
+      .ready_pop_o       (ready_pop),
+      .ready_index_i     (ready_index),
+      .line_read_o       (line_read),
+      .line_index_o      (line_index),
+      .line_info_i       (line_info),
+      .line_next_i       (line_next),
+      .line_resp_i       (line_resp),
+      .free_valid_o      (free_valid),
+      .free_ready_i      (free_ready),
+      .free_index_o      (free_index),
+      .free_info_o       (free_info),
+      .axi_req_i         (axi_req_i),
+      .r_o               (axi_resp_o.r),
+      .r_valid_o         (axi_resp_o.r_valid),
+      .b_o               (axi_resp_o.b),
+      .b_valid_o         (axi_resp_o.b_valid),
+      .idle_o            (reorder_idle)
+  );
+
+  assign drained_o = request_idle && track_empty && reorder_idle;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_drained_quiet :
+  assert property (drained_o |-> !req_flit_o.valid && !axi_resp_o.r_valid && !axi_resp_o.b_valid);
+`endif
+
+endmodule

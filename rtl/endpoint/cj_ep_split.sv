@@ -1,0 +1,294 @@
+// We take one AR or AW burst at a time, decode its node ID and walk it one 64-byte line per
+// step. A read line leaves at once, a write line collects its W beats into a byte mask and
+// two data words first. Consecutive beats in one line share a line request, except that every
+// FIXED beat makes its own.
+module cj_ep_split #(
+    parameter type axi_req_t = cj_pkg::axi_req_t
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // decode fields and enable, AXI request fields
+    input  cj_pkg::router_cfg_t                              cfg_i,
+    input  axi_req_t                                         axi_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                             aw_ready_o,
+    output logic                                             ar_ready_o,
+    output logic                                             w_ready_o,
+    output logic                                             line_valid_o,
+    input  logic                                             line_ready_i,
+    output cj_pkg::ep_line_t                                 line_o,
+    output logic                [2*cj_pkg::AxiDataWidth-1:0] line_data_o,
+    output logic                                             decerr_o,
+    output logic                                             idle_o
+);
+
+  import cj_pkg::*;
+
+  localparam int unsigned WordBytes = AxiStrbWidth;
+
+  // Burst state
+  logic                           busy_q;
+  logic                           write_q;
+  logic                           decerr_q;
+  logic                           first_q;
+  logic     [BurstLinesWidth-1:0] lines_q;
+  logic     [     AxiIdWidth-1:0] id_q;
+  logic     [  LineAddrWidth-1:0] line_q;
+  logic     [                5:0] offset_q;
+  logic     [                8:0] remaining_q;
+  logic     [                2:0] size_q;
+  logic                           fixed_q;
+  logic     [                5:0] wrap_mask_q;
+  logic     [                2:0] wrap_lines_q;
+  logic     [                2:0] prot_q;
+  logic     [                3:0] cache_q;
+  logic     [                3:0] qos_q;
+
+  // Write collection within the current line
+  logic     [                5:0] beat_addr_q;
+  logic     [                5:0] beat_count_q;
+  logic     [      MaskWidth-1:0] mask_q;
+  logic     [ 2*AxiDataWidth-1:0] data_q;
+
+  logic                           out_valid_q;
+  ep_line_t                       out_q;
+  logic     [ 2*AxiDataWidth-1:0] out_data_q;
+
+  logic                           live_q;
+  logic                           prefer_write_q;
+  logic                           take_ar;
+  logic                           take_aw;
+  /* verilator lint_off UNUSEDSIGNAL */  // lock is ignored, region and user are not carried
+  axi_ax_t                        ax;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           out_free;
+
+  // Burst pick, with ready held low through reset by live_q
+  assign out_free = !out_valid_q || line_ready_i;
+  assign take_ar = live_q && !busy_q && cfg_i.enable && axi_req_i.ar_valid
+      && (!axi_req_i.aw_valid || !prefer_write_q);
+  assign take_aw = live_q && !busy_q && cfg_i.enable && axi_req_i.aw_valid && !take_ar;
+  assign ar_ready_o = take_ar;
+  assign aw_ready_o = take_aw;
+  assign ax = take_aw ? axi_req_i.aw : axi_req_i.ar;
+
+  // Node decode
+  node_id_t node;
+  logic     node_ok;
+
+  assign node = node_id_t'(ax.addr[AxiAddrWidth-1-:NodeWidth]);
+  assign node_ok = (node.term < TermWidth'(NumClusterTerms)
+      && {1'b0, node.group} < cfg_i.num_groups && {1'b0, node.router} < cfg_i.num_routers)
+      || (node.term == LoopTerm && node.group == cfg_i.group_id
+      && node.router == cfg_i.router_id);
+
+  // Burst geometry
+  logic [5:0] step_mask;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the line number of the last beat counts
+  logic [13:0] incr_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [9:0] wrap_bytes;
+  logic [8:0] incr_lines;
+  logic [BurstLinesWidth-1:0] burst_lines;
+  logic [5:0] start_offset;
+
+  assign step_mask = 6'((7'd1 << ax.size) - 7'd1);
+  assign start_offset = ax.addr[5:0] & ~step_mask;
+  assign incr_end = {2'b0, ax.addr[11:6], start_offset} + (14'(ax.len) << ax.size);
+  assign incr_lines = 9'(incr_end[13:6]) - 9'(ax.addr[11:6]) + 9'd1;
+  assign wrap_bytes = 10'((11'(ax.len) + 11'd1) << ax.size);
+
+  always_comb begin
+    unique case (ax.burst)
+      BurstFixed: burst_lines = 9'(ax.len) + 9'd1;
+      BurstWrap:
+      burst_lines = (wrap_bytes <= 10'd64) ? 9'd1 : 9'(wrap_bytes[9:6]) + 9'(ax.addr[5:0] != 6'd0);
+      default: burst_lines = incr_lines;
+    endcase
+  end
+
+  // Current line geometry
+  logic [              6:0] room_bytes;
+  logic [              6:0] room_beats;
+  logic [              8:0] line_beats;
+  logic                     line_is_last;
+  logic [LineAddrWidth-1:0] next_line;
+
+  assign room_bytes = 7'd64 - 7'(offset_q);
+  assign room_beats = room_bytes >> size_q;
+
+  always_comb begin
+    if (fixed_q) begin
+      line_beats = 9'd1;
+    end else if (wrap_mask_q != '0 || remaining_q < 9'(room_beats)) begin
+      line_beats = remaining_q;
+    end else begin
+      line_beats = 9'(room_beats);
+    end
+  end
+
+  assign line_is_last = remaining_q == line_beats;
+  assign next_line = fixed_q ? line_q
+      : {line_q[LineAddrWidth-1:3], (line_q[2:0] & ~wrap_lines_q)
+         | ((line_q[2:0] + 3'd1) & wrap_lines_q)} + LineAddrWidth'(wrap_lines_q == '0);
+
+  // W beat merge
+  logic                      w_take;
+  logic                      line_done;
+  logic                      beat_word;
+  logic [               5:0] beat_next;
+  logic [     MaskWidth-1:0] mask_merged;
+  logic [2*AxiDataWidth-1:0] data_merged;
+
+  assign beat_word = beat_addr_q[5];
+  assign beat_next = (wrap_mask_q != '0)
+      ? ((beat_addr_q & ~wrap_mask_q) | ((beat_addr_q + (6'd1 << size_q)) & wrap_mask_q))
+      : (beat_addr_q + (6'd1 << size_q));
+
+  always_comb begin
+    mask_merged = mask_q;
+    data_merged = data_q;
+    for (int b = 0; b < WordBytes; b++) begin
+      if (axi_req_i.w.strb[b]) begin
+        mask_merged[32'(beat_word)*WordBytes+b] = 1'b1;
+        data_merged[(32'(beat_word)*WordBytes+b)*8+:8] = axi_req_i.w.data[b*8+:8];
+      end
+    end
+  end
+
+  // A write line closes on its last beat, a read line as soon as it is reached
+  assign w_take = busy_q && write_q && axi_req_i.w_valid
+      && (9'(beat_count_q) + 9'd1 < line_beats || out_free);
+  assign w_ready_o = w_take;
+  assign line_done = busy_q && (write_q ? (w_take && 9'(beat_count_q) + 9'd1 == line_beats)
+                                        : out_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q         <= 1'b0;
+      busy_q         <= 1'b0;
+      prefer_write_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+      write_q        <= 1'b0;
+      decerr_q       <= 1'b0;
+      first_q        <= 1'b0;
+      lines_q        <= '0;
+      id_q           <= '0;
+      line_q         <= '0;
+      offset_q       <= '0;
+      remaining_q    <= '0;
+      size_q         <= '0;
+      fixed_q        <= 1'b0;
+      wrap_mask_q    <= '0;
+      wrap_lines_q   <= '0;
+      prot_q         <= '0;
+      cache_q        <= '0;
+      qos_q          <= '0;
+      beat_addr_q    <= '0;
+      beat_count_q   <= '0;
+      mask_q         <= '0;
+    end else begin
+      live_q <= 1'b1;
+      if (line_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+
+      // New burst
+      if (take_ar || take_aw) begin
+        busy_q <= 1'b1;
+        prefer_write_q <= take_ar;
+        write_q <= take_aw;
+        decerr_q <= !node_ok;
+        first_q <= 1'b1;
+        lines_q <= burst_lines;
+        id_q <= ax.id;
+        line_q <= ax.addr[AxiAddrWidth-1:LineOffsetWidth];
+        offset_q <= start_offset;
+        remaining_q <= 9'(ax.len) + 9'd1;
+        size_q <= ax.size;
+        fixed_q <= ax.burst == BurstFixed;
+        wrap_mask_q    <= (ax.burst == BurstWrap && wrap_bytes <= 10'd64) ? 6'(wrap_bytes - 10'd1) : '0;
+        wrap_lines_q   <= (ax.burst == BurstWrap && wrap_bytes > 10'd64) ? 3'(wrap_bytes[9:6] - 4'd1) : '0;
+        prot_q <= ax.prot;
+        cache_q <= ax.cache;
+        qos_q <= ax.qos;
+        beat_addr_q <= start_offset;
+        beat_count_q <= '0;
+        mask_q <= '0;
+      end
+
+      // W beats inside a line
+      if (w_take && !line_done) begin
+        beat_addr_q  <= beat_next;
+        beat_count_q <= beat_count_q + 6'd1;
+        mask_q       <= mask_merged;
+      end
+
+      // Line handed on
+      if (line_done) begin
+        out_valid_q  <= 1'b1;
+        first_q      <= 1'b0;
+        line_q       <= next_line;
+        offset_q     <= fixed_q ? offset_q : '0;
+        beat_addr_q  <= fixed_q ? offset_q : '0;
+        remaining_q  <= remaining_q - line_beats;
+        beat_count_q <= '0;
+        mask_q       <= '0;
+        if (line_is_last) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    if (w_take && !line_done) begin
+      data_q <= data_merged;
+    end
+    if (line_done) begin
+      out_q.write     <= write_q;
+      out_q.decerr    <= decerr_q;
+      out_q.first     <= first_q;
+      out_q.last      <= line_is_last;
+      out_q.lines     <= lines_q;
+      out_q.id        <= id_q;
+      out_q.line      <= line_q;
+      out_q.offset    <= offset_q;
+      out_q.beats     <= 6'(line_beats - 9'd1);
+      out_q.size      <= size_q;
+      out_q.wrap_mask <= wrap_mask_q;
+      out_q.prot      <= prot_q;
+      out_q.cache     <= cache_q;
+      out_q.qos       <= qos_q;
+      out_q.mask      <= write_q ? mask_merged : '1;
+      out_data_q      <= data_merged;
+    end
+  end
+
+  assign line_valid_o = out_valid_q;
+  assign line_o       = out_q;
+  assign line_data_o  = out_data_q;
+  assign decerr_o     = (take_ar || take_aw) && !node_ok;
+  assign idle_o       = !busy_q && !out_valid_q;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_line_held :
+  assert property (line_valid_o && !line_ready_i |=> line_valid_o && $stable(line_o));
+  a_beats_fit :
+  assert property (busy_q |-> line_beats != '0 && line_beats <= 9'd64);
+  logic [BurstLinesWidth-1:0] emitted_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) emitted_q <= '0;
+    else if (take_ar || take_aw) emitted_q <= '0;
+    else if (line_done) emitted_q <= emitted_q + 1'b1;
+  end
+  a_line_count :
+  assert property (line_done && line_is_last |-> emitted_q + 1'b1 == lines_q);
+  a_wlast :
+  assert property (w_take |-> axi_req_i.w.last == (line_done && line_is_last));
+`endif
+
+endmodule

@@ -1,0 +1,552 @@
+// Target side of the endpoint. Request packets from the network interface become AXI4 bursts on
+// the cluster memory port, with the target-table index as the AXI ID, so the memory may answer
+// in any order. A head waits in one decide register until it can take a table entry, and a write
+// also waits there while an older write to a line with the same hash is outstanding. Answers are
+// turned into response packets addressed to the request's source and carry the request's tag.
+//
+// Network side, as assumed from the network interface:
+// - req_flit_i brings whole request packets, the flits of one packet back to back, head first.
+//   A read request is one head flit, a write request a head and one or two data flits. The
+//   head's age already includes every cycle the packet waited in the network interface.
+// - rsp_flit_o offers whole response packets back to back (read response: head and two data
+//   flits, write response: head). The lookahead, route state and VC are left for the network
+//   interface to fill.
+// - Both streams hold their flit stable while valid is asserted without ready, except that the
+//   age of a waiting request head keeps counting up.
+// Memory side: the two R beats of a burst are never interleaved with beats of another ID (read
+// interleaving depth one), which is asserted below.
+module cj_ep_target #(
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    parameter type axi_req_t = cj_pkg::axi_req_t,
+    parameter type axi_resp_t = cj_pkg::axi_resp_t,
+    parameter int unsigned TermIndex = 0
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // only a few configuration fields and no flit VC are read
+    input  cj_pkg::router_cfg_t cfg_i,
+    input  cj_pkg::flit_t       req_flit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                req_ready_o,
+    output cj_pkg::flit_t       rsp_flit_o,
+    input  logic                rsp_ready_i,
+    output axi_req_t            mst_req_o,
+    input  axi_resp_t           mst_resp_i,
+    output logic                drop_o,
+    output logic                idle_o
+);
+
+  import cj_pkg::*;
+
+  localparam int unsigned Entries = Cfg.target_entries;
+  localparam int unsigned EntryWidth = $clog2(Entries);
+  localparam int unsigned Buckets = Cfg.filter_buckets;
+  localparam int unsigned HashWidth = $clog2(Buckets);
+  localparam int unsigned FilterWidth = $clog2(Entries + 1);
+  localparam int unsigned HalfBytes = LineBytes / 2;
+  localparam logic [2:0] BeatSize = 3'd5;
+
+  typedef enum logic [1:0] {
+    PhaseDecide,
+    PhaseData,
+    PhaseDrop
+  } phase_e;
+
+  typedef struct packed {
+    node_id_t                 src;
+    tag_t                     tag;
+    logic [LineAddrWidth-1:0] line;
+    logic [3:0]               qos;
+    logic                     write;
+    logic [HashWidth-1:0]     hash;
+  } entry_t;
+
+  function automatic logic [HashWidth-1:0] line_hash(logic [LineAddrWidth-1:0] line);
+    logic [HashWidth-1:0] folded;
+    folded = '0;
+    for (int i = 0; i < LineAddrWidth; i++) begin
+      folded[i%HashWidth] ^= line[i];
+    end
+    return folded;
+  endfunction
+
+  function automatic resp_e worse(resp_e a, resp_e b);
+    return (a > b) ? a : b;
+  endfunction
+
+  head_t                     in_head;
+  logic                      in_fire;
+
+  // Decide register
+  logic                      hold_valid_q;
+  phase_e                    phase_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // routing fields of the head are not needed past the network
+  head_t                     hold_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [  HashWidth-1:0] hold_hash_q;
+  logic    [            1:0] data_left_q;
+  logic                      beat_index_q;
+  logic                      single_half_q;
+  logic                      hold_write;
+  logic                      expired;
+  logic                      line_busy;
+  logic                      entry_free;
+  logic                      issue_read;
+  logic                      issue_write;
+  logic                      issue;
+  logic                      drop_now;
+  logic                      waiting;
+  logic                      hold_done;
+  logic                      take_head;
+  logic                      take_data;
+
+  // Target table
+  logic    [    Entries-1:0] free_q;
+  logic    [ EntryWidth-1:0] alloc_index;
+  entry_t                    table_q       [Entries];
+
+  // Same-line write filter
+  logic    [FilterWidth-1:0] filter_q      [Buckets];
+  logic    [    Buckets-1:0] filter_busy;
+
+  // AXI request registers
+  logic                      ar_valid_q;
+  axi_ar_t                   ar_q;
+  logic                      aw_valid_q;
+  axi_aw_t                   aw_q;
+  logic                      w_valid_q;
+  axi_w_t                    w_q;
+  logic                      ar_free;
+  logic                      aw_free;
+  logic                      w_free;
+
+  // Answer capture
+  logic                      b_valid_q;
+  logic    [ EntryWidth-1:0] b_index_q;
+  resp_e                     b_resp_q;
+  logic    [            1:0] r_count_q;
+  logic    [ EntryWidth-1:0] r_index_q;
+  resp_e                     r_resp_q;
+  logic    [  FlitWidth-1:0] r_data_q      [      2];
+  logic                      r_fire;
+  logic                      b_fire;
+
+  // Response emitter
+  logic    [            1:0] emit_count_q;
+  logic    [            1:0] emit_ptr_q;
+  logic    [  FlitWidth-1:0] emit_data_q   [      3];
+  logic                      emit_take;
+  logic                      emit_free;
+  logic                      pick_read_q;
+  logic                      load_read;
+  logic                      load_write;
+  logic                      load;
+  logic    [ EntryWidth-1:0] done_index;
+  /* verilator lint_off UNUSEDSIGNAL */  // the direction bit is read by assertions only
+  entry_t                    done_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  head_t                     rsp_head;
+
+  assign in_head = head_t'(req_flit_i.data);
+
+  // Decide stage
+  assign hold_write = hold_q.kind == KindWriteReq;
+  assign expired = hold_q.age >= cfg_i.lifetime;
+  assign line_busy = hold_write && filter_busy[hold_hash_q];
+  assign entry_free = |free_q;
+  assign ar_free = !ar_valid_q || mst_resp_i.ar_ready;
+  assign aw_free = !aw_valid_q || mst_resp_i.aw_ready;
+  assign w_free = !w_valid_q || mst_resp_i.w_ready;
+
+  always_comb begin
+    drop_now    = 1'b0;
+    issue_read  = 1'b0;
+    issue_write = 1'b0;
+    if (hold_valid_q && phase_q == PhaseDecide) begin
+      if (expired) begin
+        drop_now = 1'b1;
+      end else if (!line_busy && entry_free) begin
+        issue_read  = !hold_write && ar_free;
+        issue_write = hold_write && aw_free;
+      end
+    end
+  end
+
+  assign issue = issue_read || issue_write;
+  assign waiting = hold_valid_q && phase_q == PhaseDecide && !issue && !drop_now;
+  assign take_data = hold_valid_q && req_flit_i.valid && !req_flit_i.head &&
+      ((phase_q == PhaseData && w_free) || phase_q == PhaseDrop);
+  assign hold_done = (phase_q == PhaseDecide && (issue_read || (drop_now && !hold_write)))
+      || (take_data && data_left_q == 2'd1);
+
+  // A read head leaves the decide register in the cycle it issues, so the next head can follow
+  // without a bubble.
+  assign take_head = req_flit_i.valid && req_flit_i.head && (!hold_valid_q || hold_done);
+  assign req_ready_o = take_head || take_data;
+  assign in_fire = take_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      phase_q      <= PhaseDecide;
+      data_left_q  <= '0;
+      beat_index_q <= 1'b0;
+    end else begin
+      if (in_fire) begin
+        hold_valid_q <= 1'b1;
+        phase_q      <= PhaseDecide;
+      end else if (hold_done) begin
+        hold_valid_q <= 1'b0;
+        phase_q      <= PhaseDecide;
+      end else if (issue_write) begin
+        phase_q <= PhaseData;
+      end else if (drop_now) begin
+        phase_q <= PhaseDrop;
+      end
+
+      if (issue_write || drop_now) begin
+        data_left_q  <= hold_q.length - 2'd1;
+        beat_index_q <= 1'b0;
+      end else if (take_data) begin
+        data_left_q  <= data_left_q - 2'd1;
+        beat_index_q <= 1'b1;
+      end
+    end
+  end
+
+  // Held head and its age
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      hold_q        <= in_head;
+      hold_hash_q   <= line_hash(in_head.line);
+      single_half_q <= in_head.length == 2'd2;
+    end else if (waiting && hold_q.age != '1) begin
+      hold_q.age <= hold_q.age + 1'b1;
+    end
+  end
+
+  assign drop_o = drop_now;
+
+  // Table allocation
+  always_comb begin
+    alloc_index = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (free_q[i]) begin
+        alloc_index = EntryWidth'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (issue && alloc_index == EntryWidth'(i)) begin
+          free_q[i] <= 1'b0;
+        end else if (load && done_index == EntryWidth'(i)) begin
+          free_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      table_q[alloc_index] <= '{
+          src: hold_q.src,
+          tag: hold_q.tag,
+          line: hold_q.line,
+          qos: hold_q.qos,
+          write: hold_write,
+          hash: hold_hash_q
+      };
+    end
+  end
+
+  // Same-line write filter
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Buckets; i++) begin
+        filter_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < Buckets; i++) begin
+        if (issue_write && hold_hash_q == HashWidth'(i)
+            && !(load_write && done_entry.hash == HashWidth'(i))) begin
+          filter_q[i] <= filter_q[i] + 1'b1;
+        end else if (load_write && done_entry.hash == HashWidth'(i)
+            && !(issue_write && hold_hash_q == HashWidth'(i))) begin
+          filter_q[i] <= filter_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Buckets; i++) begin
+      filter_busy[i] = filter_q[i] != '0;
+    end
+  end
+
+  // AR channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (issue_read) begin
+      ar_valid_q <= 1'b1;
+    end else if (mst_resp_i.ar_ready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_read) begin
+      ar_q <= '{
+          id: AxiIdWidth'(alloc_index),
+          addr: {hold_q.line, LineOffsetWidth'(0)},
+          len: 8'd1,
+          size: BeatSize,
+          burst: BurstIncr,
+          lock: 1'b0,
+          cache: hold_q.cache,
+          prot: hold_q.prot,
+          qos: hold_q.qos,
+          region: '0,
+          user: '0
+      };
+    end
+  end
+
+  // AW channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (issue_write) begin
+      aw_valid_q <= 1'b1;
+    end else if (mst_resp_i.aw_ready) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  // A write with one data flit carries the half of the line that has mask bits set, and the lower
+  // half when the mask is empty
+  logic upper_only;
+  assign upper_only = single_half_q && hold_q.mask[HalfBytes-1:0] == '0
+      && hold_q.mask[LineBytes-1:HalfBytes] != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (issue_write) begin
+      aw_q <= '{
+          id: AxiIdWidth'(alloc_index),
+          addr: {hold_q.line, upper_only, 5'd0},
+          len: single_half_q ? 8'd0 : 8'd1,
+          size: BeatSize,
+          burst: BurstIncr,
+          lock: 1'b0,
+          cache: hold_q.cache,
+          prot: hold_q.prot,
+          qos: hold_q.qos,
+          region: '0,
+          user: '0
+      };
+    end
+  end
+
+  // W channel
+  logic upper_beat;
+  assign upper_beat = single_half_q ? upper_only : beat_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else if (take_data && phase_q == PhaseData) begin
+      w_valid_q <= 1'b1;
+    end else if (mst_resp_i.w_ready) begin
+      w_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_data && phase_q == PhaseData) begin
+      w_q <= '{
+          data: req_flit_i.data,
+          strb: upper_beat ? hold_q.mask[LineBytes-1:HalfBytes] : hold_q.mask[HalfBytes-1:0],
+          last: data_left_q == 2'd1,
+          user: '0
+      };
+    end
+  end
+
+  // Memory answers
+  // B and R ready stay low until the first cycle after reset, so no answer is taken in reset
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign b_fire = mst_resp_i.b_valid && mst_req_o.b_ready;
+  assign r_fire = mst_resp_i.r_valid && mst_req_o.r_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      r_count_q <= '0;
+    end else begin
+      if (b_fire) begin
+        b_valid_q <= 1'b1;
+      end else if (load_write) begin
+        b_valid_q <= 1'b0;
+      end
+
+      if (r_fire) begin
+        r_count_q <= r_count_q + 1'b1;
+      end else if (load_read) begin
+        r_count_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_fire) begin
+      b_index_q <= EntryWidth'(mst_resp_i.b.id);
+      b_resp_q  <= mst_resp_i.b.resp;
+    end
+    if (r_fire) begin
+      r_data_q[r_count_q[0]] <= mst_resp_i.r.data;
+      r_index_q <= EntryWidth'(mst_resp_i.r.id);
+      r_resp_q <= (r_count_q == 2'd0) ? mst_resp_i.r.resp : worse(r_resp_q, mst_resp_i.r.resp);
+    end
+  end
+
+  // Emitter load, alternating between read and write answers
+  assign emit_take = emit_count_q != '0 && rsp_ready_i;
+  assign emit_free = emit_count_q == '0 || (emit_count_q == 2'd1 && rsp_ready_i);
+  assign load_read = emit_free && r_count_q == 2'd2 && (pick_read_q || !b_valid_q);
+  assign load_write = emit_free && b_valid_q && !load_read;
+  assign load = load_read || load_write;
+  assign done_index = load_read ? r_index_q : b_index_q;
+  assign done_entry = table_q[done_index];
+
+  always_comb begin
+    rsp_head = '0;
+    rsp_head.dst = done_entry.src;
+    rsp_head.src = '{
+        group: cfg_i.group_id,
+        router: cfg_i.router_id,
+        term: TermWidth'(TermIndex)
+    };
+    rsp_head.kind = load_read ? KindReadResp : KindWriteResp;
+    rsp_head.length = load_read ? 2'd3 : 2'd1;
+    rsp_head.tag = done_entry.tag;
+    rsp_head.line = done_entry.line;
+    rsp_head.qos = done_entry.qos;
+    rsp_head.resp = load_read ? r_resp_q : b_resp_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_count_q <= '0;
+      emit_ptr_q   <= '0;
+      pick_read_q  <= 1'b0;
+    end else begin
+      if (load) begin
+        emit_count_q <= load_read ? 2'd3 : 2'd1;
+        emit_ptr_q   <= '0;
+        pick_read_q  <= !load_read;
+      end else if (emit_take) begin
+        emit_count_q <= emit_count_q - 1'b1;
+        emit_ptr_q   <= emit_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      emit_data_q[0] <= FlitWidth'(rsp_head);
+    end
+    if (load_read) begin
+      emit_data_q[1] <= r_data_q[0];
+      emit_data_q[2] <= r_data_q[1];
+    end
+  end
+
+  always_comb begin
+    rsp_flit_o       = '0;
+    rsp_flit_o.valid = emit_count_q != '0;
+    rsp_flit_o.head  = emit_ptr_q == '0;
+    rsp_flit_o.tail  = emit_count_q == 2'd1;
+    rsp_flit_o.vc    = vc_of(ClassResponse, 2'd0);
+    rsp_flit_o.data  = emit_data_q[emit_ptr_q];
+  end
+
+  // AXI master port
+  always_comb begin
+    mst_req_o          = '0;
+    mst_req_o.ar       = ar_q;
+    mst_req_o.ar_valid = ar_valid_q;
+    mst_req_o.aw       = aw_q;
+    mst_req_o.aw_valid = aw_valid_q;
+    mst_req_o.w        = w_q;
+    mst_req_o.w_valid  = w_valid_q;
+    mst_req_o.b_ready  = running_q && !b_valid_q;
+    mst_req_o.r_ready  = running_q && r_count_q != 2'd2;
+  end
+
+  assign idle_o = &free_q && !hold_valid_q && !ar_valid_q && !aw_valid_q && !w_valid_q
+      && !b_valid_q && r_count_q == '0 && emit_count_q == '0;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Network streams
+  a_req_head_is_request :
+  assert property (in_fire |-> in_head.kind inside {KindReadReq, KindWriteReq});
+  a_req_read_length :
+  assert property (in_fire && in_head.kind == KindReadReq |-> in_head.length == 2'd1 && req_flit_i.tail);
+  a_req_write_length :
+  assert property (in_fire && in_head.kind == KindWriteReq |-> in_head.length inside {2'd2, 2'd3});
+  a_req_tail_matches :
+  assert property (take_data |-> req_flit_i.tail == (data_left_q == 2'd1));
+  a_req_no_stray_data :
+  assert property (req_flit_i.valid && !req_flit_i.head |-> hold_valid_q && hold_write);
+  a_rsp_stable :
+  assert property (rsp_flit_o.valid && !rsp_ready_i |=> $stable(rsp_flit_o));
+
+  // AXI handshakes
+  a_ar_stable :
+  assert property (ar_valid_q && !mst_resp_i.ar_ready |=> ar_valid_q && $stable(ar_q));
+  a_aw_stable :
+  assert property (aw_valid_q && !mst_resp_i.aw_ready |=> aw_valid_q && $stable(aw_q));
+  a_w_stable :
+  assert property (w_valid_q && !mst_resp_i.w_ready |=> w_valid_q && $stable(w_q));
+  a_b_names_write :
+  assert property (b_fire |-> !free_q[EntryWidth'(mst_resp_i.b.id)]
+      && table_q[EntryWidth'(mst_resp_i.b.id)].write);
+  a_r_names_read :
+  assert property (r_fire |-> !free_q[EntryWidth'(mst_resp_i.r.id)]
+      && !table_q[EntryWidth'(mst_resp_i.r.id)].write);
+  a_r_not_interleaved :
+  assert property (r_fire && r_count_q == 2'd1 |-> EntryWidth'(mst_resp_i.r.id) == r_index_q);
+  a_r_two_beats :
+  assert property (r_fire |-> mst_resp_i.r.last == (r_count_q == 2'd1));
+
+  // Table and filter
+  a_issue_has_entry :
+  assert property (issue |-> free_q[alloc_index]);
+  a_free_only_used :
+  assert property (load |-> !free_q[done_index]);
+  a_filter_no_underflow :
+  assert property (load_write |-> filter_q[done_entry.hash] != '0 || issue_write);
+  a_hold_line_clear :
+  assert property (issue_write |-> !filter_busy[hold_hash_q]);
+`endif
+
+endmodule
