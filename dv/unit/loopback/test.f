@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/top/cj_loopback.sv
+dv/unit/loopback/tb.sv

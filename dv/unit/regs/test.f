@@ -1,0 +1,4 @@
+-f rtl/common.f
+rtl/top/cj_event_counter.sv
+rtl/top/cj_regs.sv
+dv/unit/regs/tb.sv

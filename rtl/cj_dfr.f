@@ -1,0 +1,5 @@
+-f rtl/endpoint.f
+rtl/top/cj_event_counter.sv
+rtl/top/cj_regs.sv
+rtl/top/cj_loopback.sv
+rtl/top/cj_dfr.sv
