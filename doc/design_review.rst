@@ -23,7 +23,8 @@ covers it yet.
        tables and ejection buffers fill with requests, and the two classes wait on each other.
      - The network interface interleaves flit by flit between VCs, each flit checking its own VC's credit,
        with separate staging per class.
-     - ep_target_netif (interleave). The cross-write storm needs the group test, not built yet.
+     - ep_target_netif (VC 0 starved inside a packet while responses leave), endpoint_level (storm scenario:
+       cross writes with memory stalls and small credit pools under a cycle watchdog)
    * - D2
      - high
      - Idle time 2. A flit sits in a column buffer, or a body arrives after its head has left, while the idle
@@ -68,7 +69,7 @@ covers it yet.
        per-class ejection queue pairs body flits with the wrong head. Responses on VCs 3 to 5 mix the same way.
      - Ejection reassembles per VC before handing whole requests to the target side and response flits to
        the reorder buffer.
-     - ep_target_netif
+     - ep_target_netif, endpoint_level (dr7 scenario)
    * - D8
      - high
      - Cluster k reads its own router's terminal 15. The loopback swaps the addresses but keeps lookahead 31,
@@ -76,7 +77,7 @@ covers it yet.
        waits on itself.
      - The loopback sets the lookahead from the swapped destination, and an assertion checks that input 31
        never routes to port 31.
-     - no test yet (top-level loopback test)
+     - loopback (swap, VC and lookahead rule). The bulk loopback test needs the group test, not finished yet.
    * - D9
      - high
      - Inputs A and B share a row. B's packet owns output VC (X, v) and its body waits for the switch. A's
@@ -123,7 +124,7 @@ covers it yet.
        takes the same entry with the same generation, and the old response completes it with stale data.
      - The tag carries an 8-bit incarnation that software changes after each reset. A response whose
        incarnation differs from the current one is dropped and counted late.
-     - track_reorder
+     - track_reorder (resets under traffic), endpoint_level (stale scenario)
    * - R2
      - high
      - A link comes back up while the far input port still holds flits from before, or flits for the port are
@@ -153,4 +154,4 @@ covers it yet.
        waking link reaches the target young after its initiator has timed out.
      - The input port stamps each head at buffer write and the output port adds (time - stamp) at the
        transmit register. The timeout rule includes the fixed pipeline cycles of the longest path.
-     - router_level
+     - router_level (age check on every head, wake scenario)

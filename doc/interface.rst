@@ -415,7 +415,7 @@ Registers
 
 cj_regs is an APB4 slave with 32-bit registers in a 12-bit byte address space. An access with PADDR[1:0]
 nonzero is treated as unmapped. PSTRB and PPROT are ignored (every write writes the whole register) and each access takes at most two wait
-states. Unused bits read as zero and ignore writes. PSLVERR is raised, and the write has no effect, on:
+states, or three when it starts in the first cycle after reset. Unused bits read as zero and ignore writes. PSLVERR is raised, and the write has no effect, on:
 
 * any access to an address not listed below,
 * a write to a read-only register,

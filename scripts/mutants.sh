@@ -3,7 +3,7 @@
 #   scripts/mutants.sh draw N FILE_GLOB...
 #   scripts/mutants.sh run [build-folder]
 set -euo pipefail
-table=dv/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants.tsv}
 
 # Fault for one line, tried in this fixed order from a start picked by the row number.
 # Prints the mutated line, or nothing when no operator applies.
@@ -113,69 +113,77 @@ draw() {
   rm -f "$pool" "$pool.drawn"
 }
 
+# One mutant in its own copy of the tree; prints the result line
+run_one() {
+  local out=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=$out/trees/$id result
+  rm -rf "$copy"
+  cp -r "$out/tree" "$copy"
+  if ! OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
+      if ($. == $ENV{LINE}) {
+        my ($indent, $body) = /^(\s*)(.*?)\s*$/;
+        (my $code = $body) =~ s/\s*\/\/.*$//;
+        $code eq $ENV{OLD} or exit 3;
+        $_ = $indent . $ENV{NEW} . "\n";
+      }
+      print;' "$copy/$file"; then
+    result="line-gone"
+  else
+    (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true
+    if grep -q '(build' "$out/$id.log"; then
+      result="no-build"
+    elif grep -q 'wall-clock timeout' "$out/$id.log"; then
+      result="timeout"
+    elif grep -q '^FAIL' "$out/$id.log"; then
+      result="killed"
+    elif grep -q '^PASS' "$out/$id.log"; then
+      result="survived"
+    else
+      result="no-run"
+    fi
+  fi
+  rm -rf "$copy" "$out/runs/$id"
+  printf '%s\t%s\t%s:%s\t%s\n' "$result" "$id" "$file" "$line" "$test"
+}
+
 run() {
-  local out=${1:-build/mutants}
+  local out=${1:-build/mutants} jobs=${2:-$(nproc)}
   [ -f "$table" ] || { echo "mutants: no $table"; exit 1; }
   mkdir -p "$out"
   out=$(cd "$out" && pwd)
-  local copy=$out/tree root
+  local root
   root=$(pwd)
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar -C "$root" --exclude=./build --exclude=./.git --exclude="./${out#"$root"/}" -cf - . | tar -C "$copy" -xf -
+  rm -rf "$out/tree" "$out/trees" "$out/runs" "$out/base"
+  mkdir -p "$out/tree" "$out/trees"
+  tar -C "$root" --exclude=./build --exclude=./.git --exclude="./${out#"$root"/}" -cf - . | tar -C "$out/tree" -xf -
 
-  # Each test must pass on the unchanged copy, or its kills mean nothing
-  local -A baseline=()
-  local killed=0 survived=0 broken=0 other=0
-  while IFS=$'\t' read -r id file line old new test; do
-    [[ $id =~ ^M[0-9]+$ ]] || continue
-    if [ -z "${baseline[$test]:-}" ]; then
-      if (cd "$copy" && scripts/run_tests.sh "$out/base" 1 1 "$test" > "$out/base-$test.log" 2>&1); then
-        baseline[$test]=pass
-      else
-        baseline[$test]=fail
-      fi
-    fi
+  # Fast C++ compiles, because each mutant rebuilds its test once
+  export CXX_OPT=-O0 BUILD_JOBS=2
 
-    local result
-    cp "$root/$file" "$copy/$file"
-    if [ "${baseline[$test]}" != pass ]; then
-      result="baseline-fail"
-    elif ! OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
-        if ($. == $ENV{LINE}) {
-          my ($indent, $body) = /^(\s*)(.*?)\s*$/;
-          (my $code = $body) =~ s/\s*\/\/.*$//;
-          $code eq $ENV{OLD} or exit 3;
-          $_ = $indent . $ENV{NEW} . "\n";
-        }
-        print;' "$copy/$file"; then
-      result="line-gone"
+  # Each test must pass on the unchanged tree, or its kills mean nothing
+  local tests
+  tests=$(awk -F'\t' '/^M[0-9]+\t/ { print $6 }' "$table" | sort -u)
+  # shellcheck disable=SC2086
+  (cd "$out/tree" && scripts/run_tests.sh "$out/base" "$jobs" 1 $tests > "$out/base.log" 2>&1) || true
+  local failing
+  failing=$(awk '/^FAIL/ { print $2 }' "$out/base.log" | sort -u)
+
+  export -f run_one
+  awk -F'\t' '/^M[0-9]+\t/' "$table" | while IFS=$'\t' read -r id file line old new test; do
+    if grep -qx "$test" <<< "$failing"; then
+      printf 'baseline-fail\t%s\t%s:%s\t%s\n' "$id" "$file" "$line" "$test"
     else
-      rm -rf "$out/runs/$id"
-      (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true
-      if grep -q '(build' "$out/$id.log"; then
-        result="no-build"
-      elif grep -q 'wall-clock timeout' "$out/$id.log"; then
-        result="timeout"
-      elif grep -q '^FAIL' "$out/$id.log"; then
-        result="killed"
-      elif grep -q '^PASS' "$out/$id.log"; then
-        result="survived"
-      else
-        result="no-run"
-      fi
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" >&3
     fi
-    cp "$root/$file" "$copy/$file"
+  done 3> "$out/queue" > "$out/results.txt"
+  xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$0" "$@"' "$out" < "$out/queue" >> "$out/results.txt"
+  sort -k2 "$out/results.txt"
 
-    case $result in
-      killed) killed=$((killed + 1)) ;;
-      survived) survived=$((survived + 1)) ;;
-      no-build) broken=$((broken + 1)) ;;
-      *) other=$((other + 1)) ;;
-    esac
-    printf '%s\t%s\t%s:%s\t%s\n' "$result" "$id" "$file" "$line" "$test"
-  done < "$table"
-
+  local killed survived broken other
+  killed=$(grep -c '^killed' "$out/results.txt" || true)
+  survived=$(grep -c '^survived' "$out/results.txt" || true)
+  broken=$(grep -c '^no-build' "$out/results.txt" || true)
+  other=$(grep -Evc '^(killed|survived|no-build)' "$out/results.txt" || true)
   echo "$killed killed, $survived survived, $broken no-build, $other not run"
   [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
 }

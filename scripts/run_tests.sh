@@ -9,8 +9,10 @@ run_one() {
   local dir; dir=$(dirname "$(find dv -path "*/$name/test.f" | head -n 1)")
   local work=$out/$name
   mkdir -p "$work"
+  # C++ at -O0 by default: the flattened 512-flit ports compile in about a minute instead of twenty
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -O2 --top-module tb -j 4 \
+      --x-assign unique --x-initial unique -O2 --top-module tb -j "${BUILD_JOBS:-4}" \
+      -MAKEFLAGS "OPT_FAST=${CXX_OPT:--O0} OPT_SLOW=${CXX_OPT:--O0}" \
       -f "$dir/test.f" --Mdir "$work/obj" -o sim > "$work/build.log" 2>&1; then
     echo "FAIL $name (build, see $work/build.log)"
     return

@@ -113,6 +113,20 @@ module cj_input_list #(
   assign list_link = to_list && (push_list_count != '0);
 
   // Window shift and append
+  logic [NumVcs-1:0][WindowCountWidth-1:0] window_count_next;
+  logic [NumVcs-1:0]                       append_here;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic pop;
+      pop = pop_valid_i && (pop_vc_i == VcIndexWidth'(v));
+      append_here[v] = to_list && (push_vc_i == VcIndexWidth'(v));
+      window_count_next[v] = window_count_q[v] - WindowCountWidth'(pop)
+          + WindowCountWidth'(returning[v]) + WindowCountWidth'(direct[v])
+          + WindowCountWidth'(synthetic_push[v]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_count_q <= '0;
@@ -131,23 +145,16 @@ module cj_input_list #(
         fetch_last_q <= fetch_last;
       end
 
+      window_count_q <= window_count_next;
       for (int v = 0; v < NumVcs; v++) begin
-        logic                        pop;
-        logic                        append;
-        logic [WindowCountWidth-1:0] count;
-        pop = pop_valid_i && (pop_vc_i == VcIndexWidth'(v));
-        append = to_list && (push_vc_i == VcIndexWidth'(v));
-        count = window_count_q[v] - WindowCountWidth'(pop) + WindowCountWidth'(returning[v])
-            + WindowCountWidth'(direct[v]) + WindowCountWidth'(synthetic_push[v]);
-        window_count_q[v] <= count;
-
-        list_count_q[v]   <= list_count_q[v] + CountWidth'(append) - CountWidth'(fetch_grant[v]);
-        if (append && (push_list_count == '0)) begin
+        list_count_q[v] <= list_count_q[v] + CountWidth'(append_here[v])
+            - CountWidth'(fetch_grant[v]);
+        if (append_here[v] && (push_list_count == '0)) begin
           list_head_q[v] <= push_slot_i;
         end else begin
           list_head_q[v] <= first_unfetched[v];
         end
-        if (append) begin
+        if (append_here[v]) begin
           list_tail_q[v] <= push_slot_i;
         end
       end

@@ -21,20 +21,79 @@ that restore AXI order through 512-entry tracking tables, and a management loopb
                              v                                              +--> back to port 31
 ```
 
-## Status
+## What works
 
-This repository is under construction. The list below names only what is built and passes its tests; everything
-else is in the known-issues list.
+The router, the endpoints, the register block, the loopback and the top level are written in full at the
+product size, with minimal routing. Each unit below has passed its own tests in `make test`.
+
+| Unit | Modules | Tests |
+|---|---|---|
+| Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb | common_fifo, common_skid, common_arb, common_mem |
+| Input port | cj_input_port, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
+| Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
+| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
+| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level |
+| Top | cj_dfr, cj_regs, cj_event_counter, cj_loopback | regs, loopback |
+
+The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
+findings and their tests are in `doc/design_review.rst`, and the test plan is `doc/test_plan.rst`. Software sees
+the block through `sw/cj_dfr_regs.h`.
 
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang and GNU make. The test command is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
-which is what `.ci/run` calls. `make test TESTS="<folder> ..."` runs selected tests, `make model` runs the Murphi
-models (needs rumur, outside CI) and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv`.
+which is what `.ci/run` calls. `make lint` runs `verilator --lint-only -Wall` and slang on every build listed in
+`rtl/builds.txt`, `make test` builds and runs every self-checking test under `dv/` from random initial state with
+assertions on, `make elab` elaborates the builds in Yosys and fails on latches other than the clock-gate latch,
+logic loops and bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv` against their
+tests. `make test TESTS="<folder> ..."` runs selected tests. Three tests build at the product size and take 10 to
+40 minutes to compile, so they are listed in `dv/product_tests.txt` and run by `make test-product` instead of
+`make test`. `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
+
+## Measured results
+
+| Figure | Requirement | Measured | Make target |
+|---|---|---|---|
+| Zero-load hop, receive pins to transmit pins | at most 10 cycles | 7 cycles after the receive cycle for all 15 hop types (8 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
+| Flit for a sleeping port | wake latency + 6 | 33 cycles worst case at a wake latency of 30 | `make test TESTS=router_level` (wake scenario) |
+| Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
+| Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
+| Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
 
 ## Known issues
+
+Each line is a feature not built yet, a target not measured or missed, a failing test kept in the suite, or a
+weakness found while testing.
+
+- UGAL-L, Valiant and progressive routing and the congestion estimator (cj_ugal) are not built. Every packet
+  routes minimally, the MODE, UGAL_THRESHOLD and SLEEP_PENALTY registers have no effect, and the NONMINIMAL and
+  PROGRESSIVE counters read zero.
+- The power manager is only partly built. The column buffers and crossbar outputs have clock gates, but the
+  input ports, allocators and endpoints do not, and the idle-power run (gate-level activity, report_power at
+  the typical corner) has not been made.
+- The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
+  shift under UGAL-L) are not measured.
+- make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
+  timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
+  add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
+  the ejection read.
+- `endpoint_level +scenario=random +bursts=200 +mem_interleave` fails and is listed in
+  `dv/expected_fail.txt`. The target side needs the two beats of a read burst back to back, so a memory that
+  interleaves read data of different IDs (allowed by AXI4) breaks it. The specification now requires a read
+  data interleaving depth of 1 on the memory ports.
+- Ages are kept as differences of 16-bit time stamps, so a wait of more than 65,535 cycles in one router or
+  one endpoint queue is undercharged.
+- Each endpoint event output is one bit wide, so two events of one kind in one cycle of one endpoint (a DECERR
+  on AW and on AR) count once.
+- A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
+  would deadlock. The product has 512.
+- The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
+- No test sends a flit that breaks the upstream credit rule, so the input port's credit-rule assertion has
+  never been seen to fire.
+- The product-size tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
+- cj_regs is about 720 lines, over the team's 600-line guide for one module.
