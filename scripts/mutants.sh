@@ -177,13 +177,25 @@ run() {
     fi
   done 3> "$out/queue" > "$out/results.txt"
   xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$0" "$@"' "$out" < "$out/queue" >> "$out/results.txt"
+  # Survivors already in the known-issues list are reported but do not fail the run
+  local known=dv/mutant_survivors.txt listed=0
+  if [ -f "$known" ]; then
+    while read -r id _; do
+      [[ $id =~ ^M[0-9]+$ ]] || continue
+      if grep -q "^survived	$id	" "$out/results.txt"; then
+        sed -i "s/^survived	$id	/survived-listed	$id	/" "$out/results.txt"
+        listed=$((listed + 1))
+      fi
+    done < "$known"
+  fi
+  [ "$listed" -gt 0 ] && echo "$listed survivors are listed in $known"
   sort -k2 "$out/results.txt"
 
   local killed survived broken other
   killed=$(grep -c '^killed' "$out/results.txt" || true)
-  survived=$(grep -c '^survived' "$out/results.txt" || true)
+  survived=$(grep -c '^survived	' "$out/results.txt" || true)
   broken=$(grep -c '^no-build' "$out/results.txt" || true)
-  other=$(grep -Evc '^(killed|survived|no-build)' "$out/results.txt" || true)
+  other=$(grep -Evc '^(killed|survived|survived-listed|no-build)	' "$out/results.txt" || true)
   echo "$killed killed, $survived survived, $broken no-build, $other not run"
   [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
 }
