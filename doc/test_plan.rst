@@ -40,12 +40,19 @@ Router and endpoint tests
 router_level runs one cj_router with link models on every port (programmable cable delay, credit lane,
 sleep protocol checks) and a reference route model. It checks that no flit is lost or duplicated, that
 credits stay in bounds, that VCs never decrease, that each packet leaves on the port the route model gives,
-zero-load latency (8 cycles, 9 with progressive re-evaluation), the wake bound, idle times 0, 1 and 2, and
-link restart.
+zero-load latency for every hop type, the wake bound (idle times 4 and 6 so far), hot spots, drops to
+disabled ports and link restart with poisoned tails. Idle times 1 and 2 with heads arriving around the timer's
+expiry, and the progressive re-evaluation latency, are still to be added. router_full is the same testbench at
+the product size, run by ``make test-product``.
 
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model
 that returns responses in random order, late, with wrong incarnation or generation, or poisoned. An AXI
 reference model decides every response.
+
+endpoint_level joins three cj_endpoint instances through a network model that plays the router, with AXI
+master and memory models and a reference model that decides every response. Its scenarios cover random
+bursts of every type, the cross-write storm, interleaved-VC ejection, a table full with one ID, timeouts,
+stale incarnations, decode errors and resets under traffic.
 
 ep_target_netif drives the target side and network interface with request packets and a memory model that
 answers out of order with random backpressure and error codes. It checks lifetime drops, the same-line write
@@ -54,7 +61,7 @@ hold at the memory port, per-VC ejection reassembly and flit-by-flit injection a
 Group test
 ----------
 
-The group test (not built yet) builds one group of four cj_dfr instances, each with two terminals, three local
+The group test (being written, not in the repository yet) builds one group of four cj_dfr instances, each with two terminals, three local
 ports and two global ports, and eight behavioral remote groups that sink, source and forward Valiant transit.
 Cluster AXI masters run random traffic with random backpressure against target memory models, and one
 transaction-level reference model decides every AXI response. It measures at least 75% accepted throughput
