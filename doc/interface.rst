@@ -383,9 +383,9 @@ address of the request with all 48 bits, node field included, so the memory deco
 burst of 32 bytes per beat. A write is a two-beat INCR burst with WSTRB from the mask, or a single beat at the
 half of the line that its one data flit carries. AxPROT, AxCACHE and AxQOS come from the head, AxLOCK is 0 and
 the AXI ID is the target-table entry (0 to 63). Up to 64 transactions are outstanding, and the memory may
-answer in any order, but the two beats of one read burst must come back to back (a read data interleaving
-depth of 1). SLVERR and DECERR are passed back unchanged, and the memory must not answer EXOKAY
-because AxLOCK is 0. A read response carries the worse of its two RRESP beats.
+answer in any order and interleave the read data of different IDs. SLVERR and DECERR are passed back
+unchanged, and the memory must not answer EXOKAY because AxLOCK is 0. A read response carries the worse of
+its two RRESP beats.
 
 A request is taken from the network only while a target-table entry is free. By then its age includes the
 cycles it waited in the endpoint. A request whose age is at least ``LIFETIME`` is

@@ -271,6 +271,11 @@ its age against ``LIFETIME`` and issues it on the memory port with the entry ind
 filter keyed by line hash holds a write while an older write to the same line is outstanding on the memory
 port. The response packet goes back to the request's source with its tag.
 
+The memory may interleave read data of different IDs, so the first beat of every read is written into a
+64 x 256 register file (cj_rf_1r1w) at its ID. The last beat reads it back in the cycle it is taken and
+waits with it in one output register until the response packet is loaded. R ready is low while that
+register is full.
+
 Network interface
 ~~~~~~~~~~~~~~~~~
 

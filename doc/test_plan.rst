@@ -55,7 +55,8 @@ bursts of every type, the cross-write storm, interleaved-VC ejection, a table fu
 stale incarnations, decode errors and resets under traffic.
 
 ep_target_netif drives the target side and network interface with request packets and a memory model that
-answers out of order with random backpressure and error codes. It checks lifetime drops, the same-line write
+answers out of order with random backpressure and error codes. With ``+mem_interleave`` the memory model
+also interleaves the read data of up to eight IDs beat by beat. It checks lifetime drops, the same-line write
 hold at the memory port, per-VC ejection reassembly and flit-by-flit injection across classes.
 
 Group test
@@ -118,7 +119,8 @@ routing            every route step, each drop cause, progressive re-route at a 
 tracking table     table full with one ID, response head in the sweep's cycle, each late-response cause,
                    same-line write hold, generation wrap
 reorder            multi-line bursts of several IDs completing out of order, R backpressure with B ready
-target             lifetime drop, target table full, memory SLVERR and DECERR, out-of-order memory answers
+target             lifetime drop, target table full, memory SLVERR and DECERR, out-of-order memory answers,
+                   read data of different IDs interleaved
 AXI                INCR, WRAP and FIXED, narrow and unaligned bursts, WRAP touching one line twice, exclusive
                    access, each DECERR cause
 registers          each PSLVERR cause, ``INT_STATUS`` clear meeting an event, access in the first cycle after reset

@@ -1,8 +1,10 @@
 // Target side of the endpoint. Request packets from the network interface become AXI4 bursts on
 // the cluster memory port, with the target-table index as the AXI ID, so the memory may answer
-// in any order. A head waits in one decide register until it can take a table entry, and a write
-// also waits there while an older write to a line with the same hash is outstanding. Answers are
-// turned into response packets addressed to the request's source and carry the request's tag.
+// in any order and may interleave read data of different IDs. The first beat of each read is
+// parked in a register file by ID until its last beat arrives. A head waits in one decide
+// register until it can take a table entry, and a write also waits there while an older write to
+// a line with the same hash is outstanding. Answers become response packets to the request's
+// source with the request's tag.
 //
 // Network side, as assumed from the network interface:
 // - req_flit_i brings whole request packets, the flits of one packet back to back, head first.
@@ -13,8 +15,6 @@
 //   interface to fill.
 // - Both streams hold their flit stable while valid is asserted without ready, except that the
 //   age of a waiting request head keeps counting up.
-// Memory side: the two R beats of a burst are never interleaved with beats of another ID (read
-// interleaving depth one), which is asserted below.
 module cj_ep_target #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter type axi_req_t = cj_pkg::axi_req_t,
@@ -124,11 +124,15 @@ module cj_ep_target #(
   logic                      b_valid_q;
   logic    [ EntryWidth-1:0] b_index_q;
   resp_e                     b_resp_q;
-  logic    [            1:0] r_count_q;
+  resp_e                     first_resp_q  [Entries];
+  logic    [  FlitWidth-1:0] first_data;
+  logic                      r_full_q;
   logic    [ EntryWidth-1:0] r_index_q;
   resp_e                     r_resp_q;
-  logic    [  FlitWidth-1:0] r_data_q      [      2];
+  logic    [  FlitWidth-1:0] r_last_data_q;
   logic                      r_fire;
+  logic                      r_first;
+  logic                      r_last;
   logic                      b_fire;
 
   // Response emitter
@@ -390,13 +394,15 @@ module cj_ep_target #(
     end
   end
 
-  assign b_fire = mst_resp_i.b_valid && mst_req_o.b_ready;
-  assign r_fire = mst_resp_i.r_valid && mst_req_o.r_ready;
+  assign b_fire  = mst_resp_i.b_valid && mst_req_o.b_ready;
+  assign r_fire  = mst_resp_i.r_valid && mst_req_o.r_ready;
+  assign r_first = r_fire && !mst_resp_i.r.last;
+  assign r_last  = r_fire && mst_resp_i.r.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
-      r_count_q <= '0;
+      r_full_q  <= 1'b0;
     end else begin
       if (b_fire) begin
         b_valid_q <= 1'b1;
@@ -404,10 +410,10 @@ module cj_ep_target #(
         b_valid_q <= 1'b0;
       end
 
-      if (r_fire) begin
-        r_count_q <= r_count_q + 1'b1;
+      if (r_last) begin
+        r_full_q <= 1'b1;
       end else if (load_read) begin
-        r_count_q <= '0;
+        r_full_q <= 1'b0;
       end
     end
   end
@@ -417,17 +423,36 @@ module cj_ep_target #(
       b_index_q <= EntryWidth'(mst_resp_i.b.id);
       b_resp_q  <= mst_resp_i.b.resp;
     end
-    if (r_fire) begin
-      r_data_q[r_count_q[0]] <= mst_resp_i.r.data;
-      r_index_q <= EntryWidth'(mst_resp_i.r.id);
-      r_resp_q <= (r_count_q == 2'd0) ? mst_resp_i.r.resp : worse(r_resp_q, mst_resp_i.r.resp);
+    if (r_first) begin
+      first_resp_q[EntryWidth'(mst_resp_i.r.id)] <= mst_resp_i.r.resp;
+    end
+    if (r_last) begin
+      r_index_q     <= EntryWidth'(mst_resp_i.r.id);
+      r_resp_q      <= worse(first_resp_q[EntryWidth'(mst_resp_i.r.id)], mst_resp_i.r.resp);
+      r_last_data_q <= mst_resp_i.r.data;
     end
   end
+
+  // First read beats by ID. The last beat reads its partner out in the cycle it is taken, and
+  // the word stays on the read port until the response is loaded, because R ready is low
+  // meanwhile.
+  cj_rf_1r1w #(
+      .Depth(Entries),
+      .Width(FlitWidth)
+  ) u_first_beats (
+      .clk_i  (clk_i),
+      .we_i   (r_first),
+      .waddr_i(EntryWidth'(mst_resp_i.r.id)),
+      .wdata_i(mst_resp_i.r.data),
+      .re_i   (r_last),
+      .raddr_i(EntryWidth'(mst_resp_i.r.id)),
+      .rdata_o(first_data)
+  );
 
   // Emitter load, alternating between read and write answers
   assign emit_take = emit_count_q != '0 && rsp_ready_i;
   assign emit_free = emit_count_q == '0 || (emit_count_q == 2'd1 && rsp_ready_i);
-  assign load_read = emit_free && r_count_q == 2'd2 && (pick_read_q || !b_valid_q);
+  assign load_read = emit_free && r_full_q && (pick_read_q || !b_valid_q);
   assign load_write = emit_free && b_valid_q && !load_read;
   assign load = load_read || load_write;
   assign done_index = load_read ? r_index_q : b_index_q;
@@ -471,8 +496,8 @@ module cj_ep_target #(
       emit_data_q[0] <= FlitWidth'(rsp_head);
     end
     if (load_read) begin
-      emit_data_q[1] <= r_data_q[0];
-      emit_data_q[2] <= r_data_q[1];
+      emit_data_q[1] <= first_data;
+      emit_data_q[2] <= r_last_data_q;
     end
   end
 
@@ -495,11 +520,11 @@ module cj_ep_target #(
     mst_req_o.w        = w_q;
     mst_req_o.w_valid  = w_valid_q;
     mst_req_o.b_ready  = running_q && !b_valid_q;
-    mst_req_o.r_ready  = running_q && r_count_q != 2'd2;
+    mst_req_o.r_ready  = running_q && !r_full_q;
   end
 
   assign idle_o = &free_q && !hold_valid_q && !ar_valid_q && !aw_valid_q && !w_valid_q
-      && !b_valid_q && r_count_q == '0 && emit_count_q == '0;
+      && !b_valid_q && !r_full_q && emit_count_q == '0;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -533,10 +558,20 @@ module cj_ep_target #(
   a_r_names_read :
   assert property (r_fire |-> !free_q[EntryWidth'(mst_resp_i.r.id)]
       && !table_q[EntryWidth'(mst_resp_i.r.id)].write);
-  a_r_not_interleaved :
-  assert property (r_fire && r_count_q == 2'd1 |-> EntryWidth'(mst_resp_i.r.id) == r_index_q);
+
+  // Two beats per read, in order per ID, beats of other IDs allowed in between
+  logic [Entries-1:0] first_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_seen_q <= '0;
+    end else if (r_fire) begin
+      first_seen_q[EntryWidth'(mst_resp_i.r.id)] <= r_first;
+    end
+  end
+
   a_r_two_beats :
-  assert property (r_fire |-> mst_resp_i.r.last == (r_count_q == 2'd1));
+  assert property (r_fire |-> mst_resp_i.r.last == first_seen_q[EntryWidth'(mst_resp_i.r.id)]);
 
   // Table and filter
   a_issue_has_entry :

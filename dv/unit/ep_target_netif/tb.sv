@@ -690,8 +690,10 @@ module tb;
   bit write_data_done[int];
   int id_of_write[int];
   int w_beat = 0;
-  int r_index = -1;
-  int r_beat = 0;
+  int r_open[$];
+  int r_beat_of[int];
+  bit mem_interleave = 0;
+  int interleaved_beats = 0;
   int b_pending = -1;
 
   function automatic logic [FlitWidth-1:0] read_line_half(logic [LineAddrWidth-1:0] line, int half);
@@ -716,7 +718,8 @@ module tb;
     if (!rst_n) begin
       mst_resp <= '0;
       w_beat = 0;
-      r_index = -1;
+      r_open.delete();
+      r_beat_of.delete();
       b_pending = -1;
       answers.delete();
       read_of_id.delete();
@@ -816,40 +819,57 @@ module tb;
         end
       end
 
-      // R, two beats of one burst back to back
+      // R, beats of different IDs interleaved when asked to
       if (mst_resp.r_valid && mst_req.r_ready) begin
+        int id;
         int index;
-        index = read_of_id[r_index];
-        remote[index].rdata[r_beat] = mst_resp.r.data;
-        if (r_beat == 0) remote[index].resp = mst_resp.r.resp;
+        int beat;
+        id = int'(mst_resp.r.id);
+        index = read_of_id[id];
+        beat = r_beat_of[id];
+        remote[index].rdata[beat] = mst_resp.r.data;
+        if (beat == 0) remote[index].resp = mst_resp.r.resp;
         else if (mst_resp.r.resp > remote[index].resp) remote[index].resp = mst_resp.r.resp;
-        r_beat++;
-        if (r_beat == 2) begin
-          read_of_id.delete(r_index);
-          r_index = -1;
+        if (beat == 1) begin
+          read_of_id.delete(id);
+          r_beat_of.delete(id);
+          foreach (r_open[i]) begin
+            if (r_open[i] == id) begin
+              r_open.delete(i);
+              break;
+            end
+          end
+        end else begin
+          r_beat_of[id] = 1;
         end
       end
       if (!(mst_resp.r_valid && !mst_req.r_ready)) next.r_valid = 1'b0;
-      if (r_index < 0) begin
+      if (r_open.size() == 0 || (mem_interleave && r_open.size() < 8 && $urandom_range(1) == 0))
+      begin
         for (int i = 0; i < answers.size(); i++) begin
           if (!answers[i].write && !answer_hold && answers[i].due <= cycle && $urandom_range(
                   3
               ) == 0) begin
-            r_index = answers[i].index;
-            r_beat  = 0;
+            r_open.push_back(answers[i].index);
+            r_beat_of[answers[i].index] = 0;
             answers.delete(i);
             break;
           end
         end
       end
-      if (r_index >= 0 && !next.r_valid && $urandom_range(99) < ready_rate) begin
+      if (r_open.size() != 0 && !next.r_valid && $urandom_range(99) < ready_rate) begin
+        int id;
         int index;
-        index = read_of_id[r_index];
+        int beat;
+        id = mem_interleave ? r_open[$urandom_range(r_open.size() - 1)] : r_open[0];
+        index = read_of_id[id];
+        beat = r_beat_of[id];
+        if (mem_interleave && r_open.size() > 1) interleaved_beats++;
         next.r_valid = 1'b1;
-        next.r.id = AxiIdWidth'(r_index);
-        next.r.data = read_line_half(remote[index].head.line, r_beat);
-        next.r.last = r_beat == 1;
-        next.r.resp = r_beat == 1 ? line_response(remote[index].head.line) :
+        next.r.id = AxiIdWidth'(id);
+        next.r.data = read_line_half(remote[index].head.line, beat);
+        next.r.last = beat == 1;
+        next.r.resp = beat == 1 ? line_response(remote[index].head.line) :
             (remote[index].head.line[3:0] == 4'hc ? RespSlverr : RespOkay);
       end
 
@@ -933,7 +953,7 @@ module tb;
       bit busy;
       busy = inject_queue.size() != 0 || expect_ar.size() != 0
           || expect_aw.size() != 0 || expect_w.size() != 0 || expect_reorder.size() != 0
-          || answers.size() != 0 || r_index >= 0 || b_pending >= 0 || !target_idle || !netif_idle;
+          || answers.size() != 0 || r_open.size() != 0 || b_pending >= 0 || !target_idle || !netif_idle;
       for (int v = 0; v < NumVcs; v++) busy |= rx_queue[v].size() != 0 || rx_used[v] != 0;
       foreach (inject_sent[i]) busy |= !inject_sent[i].unroutable;
       if (!busy) break;
@@ -1044,6 +1064,7 @@ module tb;
       ready_rate  = 30;
       max_latency = 200;
     end
+    mem_interleave = $test$plusargs("mem_interleave");
     build_cfg();
     freeze_vc0   = 0;
     rx_generate  = 0;
@@ -1102,6 +1123,7 @@ module tb;
     end
     if (line_hold_cycles == 0) fail("same-line write hold never exercised");
     if (interleaved_flits == 0) fail("receive side never interleaved packets of different VCs");
+    if (mem_interleave && interleaved_beats == 0) fail("memory never interleaved read data");
     while (inject_sent.size() != 0 && inject_sent[0].unroutable) begin
       void'(inject_sent.pop_front());
       local_packets_checked++;
@@ -1111,6 +1133,7 @@ module tb;
       fail($sformatf("%0d route drops, expected %0d", route_drops_seen, unroutable_made));
     $display("cycles with a head waiting on a full target table: %0d", table_full_cycles);
     $display("flits received while another VC had a packet open: %0d", interleaved_flits);
+    if (mem_interleave) $display("R beats sent with another read open: %0d", interleaved_beats);
     $display("largest uncounted request wait on injection: %0d cycles", age_slack_seen);
     $display(
         "total: %0d remote requests, %0d responses, %0d drops, %0d local requests, %0d reorder packets",

@@ -88,10 +88,6 @@ weakness found while testing.
   timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
   add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
   the ejection read.
-- `endpoint_level +scenario=random +bursts=200 +mem_interleave` fails and is listed in
-  `dv/expected_fail.txt`. The target side needs the two beats of a read burst back to back, so a memory that
-  interleaves read data of different IDs (allowed by AXI4) breaks it. The specification now requires a read
-  data interleaving depth of 1 on the memory ports.
 - Ages are kept as differences of 16-bit time stamps, so a wait of more than 65,535 cycles in one router or
   one endpoint queue is undercharged.
 - Each endpoint event output is one bit wide, so two events of one kind in one cycle of one endpoint (a DECERR
