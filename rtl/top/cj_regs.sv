@@ -222,6 +222,7 @@ module cj_regs #(
   logic                                                            drained;
   logic                                                            value_invalid;
   logic                                                            refused;
+  logic                                                            write_allowed;
   logic                                                            write_ok;
   logic      [                 7:0]                                port_roles;
 
@@ -253,7 +254,21 @@ module cj_regs #(
       || (write_q && access_q == AccessRwd && (enable_q || !drained))
       || (write_q && value_invalid);
 
-  assign write_ok = state_q == StateAccess && write_q && !refused;
+  assign write_allowed = state_q == StateAccess && write_q && !refused;
+
+  // The write lands at the edge that completes the access, so a new ENABLE or mode is seen from
+  // the cycle after PREADY and never by a transfer that completes together with the write.
+  logic write_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ok_q <= 1'b0;
+    end else begin
+      write_ok_q <= write_allowed;
+    end
+  end
+
+  assign write_ok = write_ok_q;
 
   function automatic logic write_control(logic ok, region_e region, logic [IndexWidth-1:0] index,
                                          logic [IndexWidth-1:0] target);
@@ -708,9 +723,11 @@ module cj_regs #(
   assert property (state_q == StateAccess && region_q == RegionNone && !write_q
                    |=> prdata_q == '0 && pslverr_q);
   a_routing_write_guard :
-  assert property (write_ok && access_q == AccessRwd |-> !enable_q && drained);
+  assert property (write_allowed && access_q == AccessRwd |-> !enable_q && drained);
+  a_write_with_ready :
+  assert property (write_ok |-> pready_q);
   a_no_write_on_error :
-  assert property (state_q == StateAccess && refused |=> $stable(cfg_o));
+  assert property (state_q == StateAccess && refused |=> $stable(cfg_o) ##1 $stable(cfg_o));
   a_sleep_base_runs :
   assert property (|sleep_ack_i |=> sleep_time_q == $past(sleep_time_q) + 1'b1);
   a_irq_level :

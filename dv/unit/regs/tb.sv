@@ -268,6 +268,8 @@ module tb;
   task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
                             output logic [31:0] rdata, output logic error);
     int unsigned waits;
+    router_cfg_t cfg_before;
+    cfg_before      = cfg;
     apb_req.psel    = 1'b1;
     apb_req.penable = 1'b0;
     apb_req.pwrite  = write;
@@ -278,11 +280,14 @@ module tb;
     @(negedge clk);
     apb_req.penable = 1'b1;
     waits = 0;
+    // A write takes effect from the cycle after PREADY, so the configuration holds until then
     while (!apb_resp.pready) begin
+      check(cfg == cfg_before, $sformatf("configuration changed before the access to 0x%03h", addr));
       @(negedge clk);
       waits++;
       if (waits > 20) $fatal(1, "APB access to 0x%03h never completes", addr);
     end
+    check(cfg == cfg_before, $sformatf("configuration changed with PREADY of 0x%03h", addr));
     rdata = apb_resp.prdata;
     error = apb_resp.pslverr;
     if (!first_after_reset)
