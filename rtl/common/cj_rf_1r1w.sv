@@ -14,7 +14,8 @@ module cj_rf_1r1w #(
     input  logic [    Width-1:0] wdata_i,
     input  logic                 re_i,
     input  logic [AddrWidth-1:0] raddr_i,
-    output logic [    Width-1:0] rdata_o
+    output logic [    Width-1:0] rdata_o,
+    input  logic                 rst_ni
 );
 
   // Rows per bank are a power of two unless one bank holds everything
@@ -86,6 +87,7 @@ module cj_rf_1r1w #(
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
+  default disable iff (!rst_ni);
 
   a_waddr_in_range :
   assert property (we_i |-> 32'(waddr_i) < Depth);

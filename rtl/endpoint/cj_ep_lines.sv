@@ -60,7 +60,8 @@ module cj_ep_lines #(
         .wdata_i(info_i),
         .re_i   (line_read_i[d]),
         .raddr_i(line_index_i[d]),
-        .rdata_o(line_info_o[d])
+        .rdata_o(line_info_o[d]),
+        .rst_ni (rst_ni)
     );
 
     cj_rf_1r1w #(
@@ -73,7 +74,8 @@ module cj_ep_lines #(
         .wdata_i(next_i),
         .re_i   (line_read_i[d]),
         .raddr_i(line_index_i[d]),
-        .rdata_o(line_next_o[d])
+        .rdata_o(line_next_o[d]),
+        .rst_ni (rst_ni)
     );
 
     cj_rf_1r1w #(
@@ -86,7 +88,8 @@ module cj_ep_lines #(
         .wdata_i(next_i),
         .re_i   (retire_read_i[d]),
         .raddr_i(retire_index_i),
-        .rdata_o(retire_next_o[d])
+        .rdata_o(retire_next_o[d]),
+        .rst_ni (rst_ni)
     );
 
     cj_rf_1r1w #(
@@ -99,7 +102,8 @@ module cj_ep_lines #(
         .wdata_i(resp_i),
         .re_i   (line_read_i[d]),
         .raddr_i(line_index_i[d]),
-        .rdata_o(resp_read)
+        .rdata_o(resp_read),
+        .rst_ni (rst_ni)
     );
 
     cj_ep_ring #(

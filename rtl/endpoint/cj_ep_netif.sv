@@ -496,7 +496,8 @@ module cj_ep_netif #(
           .wdata_i(rx_flit_q.data),
           .re_i   (read_issue[c] && !desc.poison && read_slot[c][0] == b[0]),
           .raddr_i(read_slot[c][SlotWidth-1:1]),
-          .rdata_o(bank_rdata[b])
+          .rdata_o(bank_rdata[b]),
+          .rst_ni (rst_ni)
       );
     end
 

@@ -64,7 +64,8 @@ module cj_ep_ring #(
       .wdata_i(push_data_i),
       .re_i   (read_issue),
       .raddr_i(read_ptr_q),
-      .rdata_o(read_data)
+      .rdata_o(read_data),
+      .rst_ni (rst_ni)
   );
 
   cj_fifo #(

@@ -446,7 +446,8 @@ module cj_ep_target #(
       .wdata_i(mst_resp_i.r.data),
       .re_i   (r_last),
       .raddr_i(EntryWidth'(mst_resp_i.r.id)),
-      .rdata_o(first_data)
+      .rdata_o(first_data),
+      .rst_ni (rst_ni)
   );
 
   // Emitter load, alternating between read and write answers

@@ -182,7 +182,8 @@ module cj_ep_track #(
       .wdata_i({alloc_line_i.write, alloc_generation_o}),
       .re_i   (head_check),
       .raddr_i(rx_index),
-      .rdata_o(check_read)
+      .rdata_o(check_read),
+      .rst_ni (rst_ni)
   );
 
   cj_rf_1r1w #(
@@ -195,7 +196,8 @@ module cj_ep_track #(
       .wdata_i(epoch_q),
       .re_i   (sweep_read),
       .raddr_i(sweep_ptr_q),
-      .rdata_o(epoch_read)
+      .rdata_o(epoch_read),
+      .rst_ni (rst_ni)
   );
 
   cj_rf_1r1w #(
@@ -210,7 +212,8 @@ module cj_ep_track #(
       }),
       .re_i(c0_read),
       .raddr_i(c0_index),
-      .rdata_o(complete_info_read)
+      .rdata_o(complete_info_read),
+      .rst_ni (rst_ni)
   );
 
 
@@ -265,7 +268,8 @@ module cj_ep_track #(
       .wdata_i(a1_index_q),
       .re_i   (alloc_fire),
       .raddr_i(alloc_list),
-      .rdata_o(list_tail_read)
+      .rdata_o(list_tail_read),
+      .rst_ni (rst_ni)
   );
 
   // The tail file returns old data when the previous append wrote the same list
@@ -479,7 +483,8 @@ module cj_ep_track #(
       .wdata_i(c2_valid_q ? count_next : alloc_line_i.lines),
       .re_i   (c1_valid_q),
       .raddr_i(complete_info_read.leader),
-      .rdata_o(count_read)
+      .rdata_o(count_read),
+      .rst_ni (rst_ni)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -222,7 +222,8 @@ module cj_input_list #(
       .wdata_i(push_slot_i),
       .re_i   (fetch_valid),
       .raddr_i(fetch_slot),
-      .rdata_o(next_rdata)
+      .rdata_o(next_rdata),
+      .rst_ni (rst_ni)
   );
 
   cj_rf_1r1w #(
@@ -235,7 +236,8 @@ module cj_input_list #(
       .wdata_i(push_info_i),
       .re_i   (fetch_valid),
       .raddr_i(fetch_slot),
-      .rdata_o(info_rdata)
+      .rdata_o(info_rdata),
+      .rst_ni (rst_ni)
   );
 
 `ifndef SYNTHESIS

@@ -433,7 +433,8 @@ module cj_input_port #(
       .wdata_i({route_port, route_state}),
       .re_i   (read_real && read_q.head),
       .raddr_i(read_slot_q),
-      .rdata_o(route_rdata)
+      .rdata_o(route_rdata),
+      .rst_ni (rst_ni)
   );
 
   // Row output with the head rewritten

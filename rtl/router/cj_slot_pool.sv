@@ -123,7 +123,8 @@ module cj_slot_pool #(
       .wdata_i(free_index_i),
       .re_i   (store_read),
       .raddr_i(read_ptr_q),
-      .rdata_o(return_index)
+      .rdata_o(return_index),
+      .rst_ni (rst_ni)
   );
 
 `ifndef SYNTHESIS

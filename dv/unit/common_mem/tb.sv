@@ -109,6 +109,7 @@ module rf_harness #(
     parameter int unsigned MacroBits = 4096
 ) (
     input logic clk_i,
+    input logic rst_ni,
     input int unsigned cycles,
     output int unsigned checks,
     output int unsigned errors,
@@ -136,7 +137,8 @@ module rf_harness #(
       .wdata_i(wdata),
       .re_i   (re),
       .raddr_i(raddr),
-      .rdata_o(rdata)
+      .rdata_o(rdata),
+      .rst_ni (rst_ni)
   );
 
   logic [Width-1:0] model  [Depth];
@@ -165,6 +167,20 @@ module rf_harness #(
     waddr = '0;
     raddr = '0;
     wdata = '0;
+    for (int i = 0; i < Depth; i++) written[i] = 1'b0;
+
+    // Users drive unreset state into the ports while reset is held from time zero, so the
+    // enables and addresses are garbage until it ends
+    while (!rst_ni) begin
+      we    = 1'b1;
+      re    = 1'b1;
+      waddr = '1;
+      raddr = '1;
+      wdata = Width'($urandom);
+      @(negedge clk_i);
+    end
+    we = 1'b0;
+    re = 1'b0;
     for (int i = 0; i < Depth; i++) written[i] = 1'b0;
 
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
@@ -201,6 +217,7 @@ module tb;
   localparam int unsigned Harnesses = 7;
 
   logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
   int unsigned                 checks          [Harnesses];
   int unsigned                 errors          [Harnesses];
   int unsigned                 collisions      [Harnesses];
@@ -208,6 +225,11 @@ module tb;
   int unsigned                 cycle_count = 0;
 
   always #5 clk = ~clk;
+
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  end
 
   sram_harness #(
       .Depth(64),
@@ -250,6 +272,7 @@ module tb;
       .Width(8)
   ) h_rf16x8 (
       .clk_i     (clk),
+      .rst_ni    (rst_n),
       .cycles    (Cycles),
       .checks    (checks[3]),
       .errors    (errors[3]),
@@ -262,6 +285,7 @@ module tb;
       .Width(12)
   ) h_rf20x12 (
       .clk_i     (clk),
+      .rst_ni    (rst_n),
       .cycles    (Cycles),
       .checks    (checks[4]),
       .errors    (errors[4]),
@@ -275,6 +299,7 @@ module tb;
       .Width(9)
   ) h_rf512x9 (
       .clk_i     (clk),
+      .rst_ni    (rst_n),
       .cycles    (Cycles),
       .checks    (checks[5]),
       .errors    (errors[5]),
@@ -288,6 +313,7 @@ module tb;
       .MacroBits(512)
   ) h_rf100x16 (
       .clk_i     (clk),
+      .rst_ni    (rst_n),
       .cycles    (Cycles),
       .checks    (checks[6]),
       .errors    (errors[6]),
