@@ -25,8 +25,19 @@ module cj_fifo #(
   logic                  push;
   logic                  pop;
 
-  // Ready does not look at pop_ready_i, so a full FIFO takes no push in the cycle it pops.
-  assign push_ready_o = count_q != CountWidth'(Depth);
+  // Ready stays low in reset and in the cycle after it, so nothing is taken while the pointers
+  // are reset. It does not look at pop_ready_i, so a full FIFO takes no push in the cycle it pops.
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign push_ready_o = running_q && count_q != CountWidth'(Depth);
   assign pop_valid_o  = count_q != '0;
   assign pop_data_o   = mem_q[read_ptr_q];
   assign count_o      = count_q;

@@ -19,8 +19,19 @@ module cj_skid #(
   logic in_fire;
   logic out_free;
 
-  assign in_ready_o = !spare_valid_q;
-  assign in_fire    = in_valid_i && !spare_valid_q;
+  // Ready stays low in reset and in the cycle after it
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign in_ready_o = running_q && !spare_valid_q;
+  assign in_fire    = in_valid_i && in_ready_o;
   assign out_free   = !out_valid_q || out_ready_i;
 
   // Valid flags

@@ -212,6 +212,38 @@ module cj_dfr #(
   assert property (LoopPort == NumPorts - 1 && FirstLink == NumTerms);
   a_link_quiet_while_down :
   assert property (!link_up[LoopPort] |-> !router_tx_flit[LoopPort].valid);
+
+  // Ports in reset
+  // The check starts one edge into reset, because a reset held from time zero reaches the flops
+  // in simulation only at the first edge. The edge count therefore needs a known start value and
+  // samples the reset as data, which is fine for a checker.
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off SYNCASYNCNET */
+  int unsigned reset_edges = 0;
+  logic        ports_quiet;
+
+  always @(posedge clk_i) begin
+    reset_edges <= rst_n ? 0 : (reset_edges == 2 ? 2 : reset_edges + 1);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_on PROCASSINIT */
+
+  always_comb begin
+    ports_quiet = !apb_resp_o.pready && !irq_o;
+    for (int k = 0; k < NumTerms; k++) begin
+      ports_quiet &= !cl_resp_o[k].aw_ready && !cl_resp_o[k].ar_ready && !cl_resp_o[k].w_ready;
+      ports_quiet &= !cl_resp_o[k].b_valid && !cl_resp_o[k].r_valid;
+      ports_quiet &= !mem_req_o[k].b_ready && !mem_req_o[k].r_ready;
+      ports_quiet &= !mem_req_o[k].aw_valid && !mem_req_o[k].ar_valid && !mem_req_o[k].w_valid;
+    end
+    for (int p = FirstLink; p <= LastLink; p++) begin
+      ports_quiet &= !link_rx_credit_o[p].valid && !link_tx_flit_o[p].valid;
+      ports_quiet &= !link_sleep_req_o[p] && !link_ready_o[p];
+    end
+  end
+
+  a_ports_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n && reset_edges != 0 |-> ports_quiet);
 `endif
 
 endmodule

@@ -55,6 +55,8 @@ module fifo_harness #(
     int unsigned resets;
     logic push_fire;
     logic pop_fire;
+    logic running;
+    int unsigned first_cycle_pushes;
 
     checks = 0;
     errors = 0;
@@ -68,6 +70,8 @@ module fifo_harness #(
     push_valid = 1'b0;
     pop_ready = 1'b0;
     push_data = '0;
+    running = 1'b0;
+    first_cycle_pushes = 0;
 
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       @(negedge clk_i);
@@ -91,12 +95,13 @@ module fifo_harness #(
         rst_ni = 1'b1;
       end
 
-      push_valid = rst_ni && ($urandom_range(99) < push_percent);
+      // Pushes are offered in reset too, and always in the first cycle after it
+      push_valid = !running || ($urandom_range(99) < push_percent);
       push_data  = word_t'($urandom);
       pop_ready  = $urandom_range(99) < pop_percent;
       #1;
 
-      check(push_ready == (model.size() < Depth), "push_ready_o");
+      check(push_ready == (running && rst_ni && model.size() < Depth), "push_ready_o");
       check(pop_valid == (model.size() > 0), "pop_valid_o");
       check(32'(count) == model.size(), "count_o");
       if (pop_valid && model.size() > 0) begin
@@ -106,8 +111,10 @@ module fifo_harness #(
         full_seen++;
       end
 
-      push_fire = push_valid && push_ready && rst_ni;
+      push_fire = push_valid && running && rst_ni && model.size() < Depth;
       pop_fire  = pop_valid && pop_ready && rst_ni;
+      if (rst_ni && !running && push_valid) first_cycle_pushes++;
+      running = rst_ni;
       if (pop_fire && model.size() > 0) begin
         void'(model.pop_front());
       end
@@ -118,6 +125,7 @@ module fifo_harness #(
 
     check(full_seen > 0, "FIFO never ran full");
     check(resets > 0, "no reset in mid-traffic");
+    check(first_cycle_pushes > 0, "no push offered in the first cycle after reset");
     done = 1'b1;
   end
 

@@ -66,6 +66,8 @@ module tb;
     item_t       held_out_data;
     logic        in_fire;
     logic        out_fire;
+    logic        running;
+    int unsigned first_cycle_offers;
 
     rst_ni = 1'b0;
     in_valid = 1'b0;
@@ -77,6 +79,8 @@ module tb;
     out_percent = 50;
     streak = 0;
     longest_streak = 0;
+    running = 1'b0;
+    first_cycle_offers = 0;
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
@@ -110,7 +114,8 @@ module tb;
         rst_ni = 1'b1;
       end
 
-      in_valid  = rst_ni && ($urandom_range(99) < in_percent);
+      // Offered in reset too, and always in the first cycle after it
+      in_valid  = !running || ($urandom_range(99) < in_percent);
       in_data   = item_t'($urandom);
       out_ready = $urandom_range(99) < out_percent;
       #1;
@@ -120,14 +125,16 @@ module tb;
         check(out_valid == held_out_valid, "out_valid_o not registered");
         check(out_data == held_out_data || !out_valid, "out_data_o not registered");
       end
-      check(in_ready == (model.size() < Capacity), "in_ready_o");
+      check(in_ready == (running && rst_ni && model.size() < Capacity), "in_ready_o");
       check(out_valid == (model.size() > 0), "out_valid_o");
       if (out_valid && model.size() > 0) begin
         check(out_data == model[0], "out_data_o order");
       end
 
-      in_fire  = in_valid && in_ready && rst_ni;
+      in_fire  = in_valid && running && rst_ni && model.size() < Capacity;
       out_fire = out_valid && out_ready && rst_ni;
+      if (rst_ni && !running && in_valid) first_cycle_offers++;
+      running = rst_ni;
       if (out_fire && model.size() > 0) begin
         void'(model.pop_front());
       end
@@ -147,6 +154,7 @@ module tb;
     end
 
     check(resets > 0, "no reset in mid-traffic");
+    check(first_cycle_offers > 0, "no transfer offered in the first cycle after reset");
     check(longest_streak >= 100, "full throughput never sustained");
     if (errors == 0) begin
       $display("TEST PASSED (%0d checks, longest full-rate run %0d)", checks, longest_streak);
