@@ -22,7 +22,8 @@ module cj_endpoint #(
     output logic                event_decerr_o,
     output logic                event_lifetime_drop_o,
     output logic                event_route_drop_o,
-    output logic                drained_o
+    output logic                drained_o,
+    output logic                event_rsp_route_drop_o
 );
 
   import cj_pkg::*;
@@ -103,7 +104,8 @@ module cj_endpoint #(
       .rx_flit_i         (rx_flit_i),
       .rx_credit_o       (rx_credit_o),
       .route_drop_o      (event_route_drop_o),
-      .idle_o            (netif_idle)
+      .idle_o            (netif_idle),
+      .rsp_route_drop_o  (event_rsp_route_drop_o)
   );
 
   assign drained_o = initiator_drained && target_idle && netif_idle;

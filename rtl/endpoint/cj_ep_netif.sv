@@ -35,7 +35,8 @@ module cj_ep_netif #(
     input  cj_pkg::flit_t       rx_flit_i,
     output cj_pkg::credit_t     rx_credit_o,
     output logic                route_drop_o,
-    output logic                idle_o
+    output logic                idle_o,
+    output logic                rsp_route_drop_o
 );
 
   import cj_pkg::*;
@@ -240,8 +241,10 @@ module cj_ep_netif #(
 
   assign inject_req_ready_o = g_inject[0].room;
   assign inject_rsp_ready_o = g_inject[1].room;
-  assign route_drop_o = (class_drop[0] && stage_front[0].flit.head)
-      || (class_drop[1] && stage_front[1].flit.head);
+
+  // One drop output per class, because both classes can drop a head in one cycle
+  assign route_drop_o       = class_drop[0] && stage_front[0].flit.head;
+  assign rsp_route_drop_o   = class_drop[1] && stage_front[1].flit.head;
 
   // Flit-by-flit class interleave
   assign send = |send_ok;

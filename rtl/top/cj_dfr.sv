@@ -114,7 +114,7 @@ module cj_dfr #(
   logic [NumTerms-1:0] late_event;
   logic [NumTerms-1:0] decerr_event;
   logic [NumTerms-1:0] lifetime_drop_event;
-  logic [NumTerms-1:0] ep_route_drop_event;
+  logic [NumTerms-1:0][1:0] ep_route_drop_event;
 
   for (genvar k = 0; k < NumTerms; k++) begin : g_endpoint
     cj_endpoint #(
@@ -139,8 +139,9 @@ module cj_dfr #(
         .event_late_o         (late_event[k]),
         .event_decerr_o       (decerr_event[k]),
         .event_lifetime_drop_o(lifetime_drop_event[k]),
-        .event_route_drop_o   (ep_route_drop_event[k]),
-        .drained_o            (ep_drained[k])
+        .event_route_drop_o   (ep_route_drop_event[k][0]),
+        .drained_o            (ep_drained[k]),
+        .event_rsp_route_drop_o(ep_route_drop_event[k][1])
     );
 
     assign sleep_ack[k] = 1'b0;

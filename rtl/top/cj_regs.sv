@@ -34,7 +34,7 @@ module cj_regs #(
     input logic [NumPorts-1:0] progressive_i,
 
     // Endpoint events
-    input logic [NumTerms-1:0] ep_route_drop_i,
+    input logic [NumTerms-1:0][1:0] ep_route_drop_i,
     input logic [NumTerms-1:0] nonminimal_i,
     input logic [NumTerms-1:0] request_i,
     input logic [NumTerms-1:0] timeout_i,
@@ -381,183 +381,45 @@ module cj_regs #(
     end
   end
 
-  // Sleep time base
-  // The base advances only while some port sleeps. Every cycle of a sleep on one port is
-  // therefore counted, and the base is quiet while all links are awake.
-  logic [31:0] sleep_time_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sleep_time_q <= '0;
-    end else if (|sleep_ack_i) begin
-      sleep_time_q <= sleep_time_q + 1'b1;
-    end
-  end
-
-  // Port counters
+  // Event counters
   logic [MaxPorts-1:0][PortCounters-1:0][31:0] port_count;
-
-  for (genvar p = 0; p < MaxPorts; p++) begin : g_port_count
-    if (p < NumPorts) begin : g_used
-      logic        sleep_req_q;
-      logic        sleep_ack_q;
-      logic        sleep_start;
-      logic        sleep_end;
-      logic        wake;
-      logic [31:0] sleep_offset_q;
-      logic [31:0] sleep_cycles_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          sleep_req_q <= 1'b0;
-          sleep_ack_q <= 1'b0;
-        end else begin
-          if (sleep_req_q != sleep_req_i[p]) begin
-            sleep_req_q <= sleep_req_i[p];
-          end
-          if (sleep_ack_q != sleep_ack_i[p]) begin
-            sleep_ack_q <= sleep_ack_i[p];
-          end
-        end
-      end
-
-      assign sleep_start = sleep_ack_i[p] && !sleep_ack_q;
-      assign sleep_end = !sleep_ack_i[p] && sleep_ack_q;
-      assign wake = sleep_req_q && !sleep_req_i[p] && sleep_ack_q;
-
-      // We keep count minus the base at the start of a sleep, so the end of the sleep costs
-      // one add instead of a subtract followed by an add.
-      always_ff @(posedge clk_i) begin
-        if (sleep_start) begin
-          sleep_offset_q <= sleep_cycles_q - sleep_time_q;
-        end
-      end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          sleep_cycles_q <= '0;
-        end else if (sleep_end) begin
-          sleep_cycles_q <= sleep_offset_q + sleep_time_q;
-        end
-      end
-
-      cj_event_counter u_flits_in (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .events_i(flit_in_i[p]),
-          .count_o (port_count[p][0])
-      );
-
-      cj_event_counter u_flits_out (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .events_i(flit_out_i[p]),
-          .count_o (port_count[p][1])
-      );
-
-      cj_event_counter u_wakes (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .events_i(wake),
-          .count_o (port_count[p][3])
-      );
-
-      assign port_count[p][2] = sleep_cycles_q;
-
-    end else begin : g_absent
-      assign port_count[p] = '0;
-    end
-  end
-
-  // Endpoint counters
   logic [MaxTerms-1:0][EpCounters-1:0][31:0] ep_count;
-  logic [MaxTerms-1:0][EpCounters-1:0] ep_events;
-
-  for (genvar k = 0; k < MaxTerms; k++) begin : g_ep_count
-    if (k < NumTerms) begin : g_used
-      assign ep_events[k] = {
-        lifetime_drop_i[k], decode_error_i[k], late_response_i[k], timeout_i[k], request_i[k]
-      };
-
-      for (genvar c = 0; c < EpCounters; c++) begin : g_counter
-        cj_event_counter u_counter (
-            .clk_i   (clk_i),
-            .rst_ni  (rst_ni),
-            .events_i(ep_events[k][c]),
-            .count_o (ep_count[k][c])
-        );
-      end
-    end else begin : g_absent
-      assign ep_events[k] = '0;
-      assign ep_count[k]  = '0;
-    end
-  end
-
-  // Router counters
   logic [RouterCounters-1:0][31:0] router_count;
-  logic                            route_drop_counted;
+  logic [IntBits-1:0] int_set;
 
-  cj_event_counter #(
-      .Inputs(NumTerms)
-  ) u_nonminimal (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .events_i(nonminimal_i),
-      .count_o (router_count[0])
+  cj_regs_counters #(
+      .Cfg(Cfg)
+  ) u_counters (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flit_in_i        (flit_in_i),
+      .flit_out_i       (flit_out_i),
+      .sleep_req_i      (sleep_req_i),
+      .sleep_ack_i      (sleep_ack_i),
+      .route_drop_i     (route_drop_i),
+      .bellow_conflict_i(bellow_conflict_i),
+      .progressive_i    (progressive_i),
+      .ep_route_drop_i  (ep_route_drop_i),
+      .nonminimal_i     (nonminimal_i),
+      .request_i        (request_i),
+      .timeout_i        (timeout_i),
+      .late_response_i  (late_response_i),
+      .decode_error_i   (decode_error_i),
+      .lifetime_drop_i  (lifetime_drop_i),
+      .port_count_o     (port_count),
+      .ep_count_o       (ep_count),
+      .router_count_o   (router_count),
+      .int_set_o        (int_set)
   );
-
-  cj_event_counter #(
-      .Inputs(NumPorts)
-  ) u_progressive (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .events_i(progressive_i),
-      .count_o (router_count[1])
-  );
-
-  cj_event_counter #(
-      .Inputs(NumPorts)
-  ) u_bellow_conflicts (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .events_i(bellow_conflict_i),
-      .count_o (router_count[2])
-  );
-
-  cj_event_counter #(
-      .Inputs(NumPorts + NumTerms)
-  ) u_route_drops (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .events_i({ep_route_drop_i, route_drop_i}),
-      .count_o (router_count[3])
-  );
-
-  // Matches the counter's own sum register, so ROUTE_DROP is set in the cycle the count moves
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      route_drop_counted <= 1'b0;
-    end else if (route_drop_counted || |{ep_route_drop_i, route_drop_i}) begin
-      route_drop_counted <= |{ep_route_drop_i, route_drop_i};
-    end
-  end
 
   // Interrupts
   // A clear that meets a new event leaves the bit set. The interrupt is registered from the
   // next-state value, so irq_o always matches INT_STATUS and INT_MASK as software reads them.
-  logic [IntBits-1:0] int_set;
   logic [IntBits-1:0] int_clear;
   logic [IntBits-1:0] int_status_d;
   logic [IntBits-1:0] int_mask_d;
   logic               irq_q;
 
-  always_comb begin
-    int_set = '0;
-    for (int unsigned k = 0; k < MaxTerms; k++) begin
-      int_set[4:1] |= ep_events[k][4:1];
-    end
-    int_set[0] = route_drop_counted;
-  end
 
   assign int_clear = write_control(
       write_ok, region_q, index_q, RegIntStatus
@@ -728,8 +590,6 @@ module cj_regs #(
   assert property (write_ok |-> pready_q);
   a_no_write_on_error :
   assert property (state_q == StateAccess && refused |=> $stable(cfg_o) ##1 $stable(cfg_o));
-  a_sleep_base_runs :
-  assert property (|sleep_ack_i |=> sleep_time_q == $past(sleep_time_q) + 1'b1);
   a_irq_level :
   assert property (##1 irq_o == |(int_status_q & int_mask_q));
   a_ep_drained_known :

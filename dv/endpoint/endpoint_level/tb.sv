@@ -18,7 +18,7 @@ module tb;
   flit_t rx_flit[NumEndpoints];
   credit_t rx_credit[NumEndpoints];
   logic drained[NumEndpoints];
-  logic [5:0] events[NumEndpoints];
+  logic [6:0] events[NumEndpoints];
   int event_count[NumEndpoints][6];
 
   for (genvar e = 0; e < NumEndpoints; e++) begin : g_endpoint
@@ -42,7 +42,8 @@ module tb;
         .event_decerr_o(events[e][3]),
         .event_lifetime_drop_o(events[e][4]),
         .event_route_drop_o(events[e][5]),
-        .drained_o(drained[e])
+        .drained_o(drained[e]),
+        .event_rsp_route_drop_o(events[e][6])
     );
   end
 
@@ -136,6 +137,7 @@ module tb;
         was_in_reset = 0;
         for (int e = 0; e < NumEndpoints; e++)
         for (int k = 0; k < 6; k++) if (events[e][k] === 1'b1) event_count[e][k]++;
+        if (events[e][6] === 1'b1) event_count[e][5]++;
 
         // Initiator ports stop taking requests while ENABLE is low
         if (!cfg.enable) enable_low_cycles++;

@@ -40,7 +40,7 @@ module tb;
   logic target_drop;
   logic target_idle;
   logic netif_idle;
-  logic route_drop;
+  logic [1:0] route_drop;
 
   cj_ep_netif #(
       .Cfg(Cfg),
@@ -61,8 +61,9 @@ module tb;
       .tx_credit_i       (tx_credit),
       .rx_flit_i         (rx_flit),
       .rx_credit_o       (rx_credit),
-      .route_drop_o      (route_drop),
-      .idle_o            (netif_idle)
+      .route_drop_o      (route_drop[0]),
+      .idle_o            (netif_idle),
+      .rsp_route_drop_o  (route_drop[1])
   );
 
   cj_ep_target #(
@@ -157,6 +158,7 @@ module tb;
     logic [FlitWidth-1:0] data[2];
     bit                   expect_drop;
     bit                   done;
+    bit                   reply_unroutable;
     resp_e                resp;
     logic [FlitWidth-1:0] rdata[2];
   } remote_req_t;
@@ -198,6 +200,7 @@ module tb;
   int local_packets_checked = 0;
   int unroutable_made = 0;
   int unroutable_percent = 2;
+  int reply_unroutable_percent = 0;
   int age_slack_seen = 0;
 
   function automatic packet_t make_local_request(bit long_write);
@@ -349,6 +352,7 @@ module tb;
     req = remote[index];
     responses_seen++;
     if (req.expect_drop) fail($sformatf("response for dropped request %0d", index));
+    if (req.reply_unroutable) fail($sformatf("unroutable response for request %0d injected", index));
     if (req.done) fail($sformatf("second response for request %0d", index));
     if (head.tag != req.head.tag) fail("response tag differs");
     if (head.dst != req.head.src) fail("response not sent to the request source");
@@ -466,6 +470,12 @@ module tb;
         term: TermWidth'(TermIndex)
     };
     req.head.src = random_node();
+    req.reply_unroutable = 0;
+    // A source on terminals 8 to 14 makes the response unroutable, so the interface drops it
+    if ($urandom_range(99) < reply_unroutable_percent) begin
+      req.head.src.term = TermWidth'(8 + $urandom_range(6));
+      req.reply_unroutable = 1;
+    end
     req.head.kind = ($urandom_range(99) < read_percent) ? KindReadReq : KindWriteReq;
     req.head.lookahead = PortWidth'(TermIndex);
     req.head.age = AgeWidth'(age);
@@ -912,6 +922,7 @@ module tb;
   int line_hold_cycles = 0;
   int table_full_cycles = 0;
   int route_drops_seen = 0;
+  int double_drops = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -919,7 +930,8 @@ module tb;
     if (rst_n && target_drop) seen_drops++;
     if (rst_n && u_target.line_busy && !u_target.expired) line_hold_cycles++;
     if (rst_n && u_target.hold_valid_q && !u_target.entry_free) table_full_cycles++;
-    if (rst_n && route_drop) route_drops_seen++;
+    if (rst_n) route_drops_seen += $countones(route_drop);
+    if (rst_n && route_drop == 2'b11) double_drops++;
   end
 
   task automatic wait_cycles(int n);
@@ -1034,6 +1046,45 @@ module tb;
     drain(40000);
   endtask
 
+  // Requests with unroutable destinations leave while responses with unroutable destinations
+  // come back, so both classes drop a head in the same cycle now and then. Each drop counts.
+  task automatic double_drop();
+    int seen_before;
+    int made_before;
+    int replies;
+    phase = "drops";
+    seen_before = route_drops_seen;
+    made_before = unroutable_made;
+    unroutable_percent = 100;
+    reply_unroutable_percent = 100;
+    expire_percent = 0;
+    poison_percent = 0;
+    rx_generate = 1;
+    inject_rate = 100;
+    add_local_requests(300, 0);
+    wait_cycles(1500);
+    rx_generate = 0;
+    drain(40000);
+    replies = 0;
+    foreach (remote[i]) begin
+      if (remote[i].reply_unroutable && !remote[i].expect_drop && !remote[i].done) begin
+        replies++;
+        remote[i].done = 1;
+      end
+    end
+    if (route_drops_seen - seen_before != unroutable_made - made_before + replies)
+      fail($sformatf("%0d route drops, expected %0d requests and %0d responses",
+                     route_drops_seen - seen_before, unroutable_made - made_before, replies));
+    if (double_drops == 0) fail("no cycle with a drop in both classes");
+    $display("drops: %0d requests and %0d responses dropped, %0d cycles with both",
+             unroutable_made - made_before, replies, double_drops);
+    unroutable_percent = 2;
+    reply_unroutable_percent = 0;
+    expire_percent = 5;
+    poison_percent = 3;
+    inject_rate = 50;
+  endtask
+
   // The memory holds its answers while reads stream in, so the target table fills and heads
   // wait for a free entry
   task automatic full_table();
@@ -1111,6 +1162,7 @@ module tb;
     drain(40000);
 
     aged_request_check();
+    double_drop();
     full_table();
     reset_under_traffic();
 
@@ -1118,6 +1170,10 @@ module tb;
     if (seen_drops != expected_drops)
       fail($sformatf("%0d lifetime drops, expected %0d", seen_drops, expected_drops));
     foreach (remote[i]) begin
+      if (remote[i].reply_unroutable && !remote[i].expect_drop && !remote[i].done) begin
+        unroutable_made++;
+        remote[i].done = 1;
+      end
       if (!remote[i].expect_drop && !remote[i].done)
         fail($sformatf("no response for request %0d", i));
     end
