@@ -9,24 +9,7 @@ module tb;
 `ifdef CJ_PRODUCT
   localparam cfg_t Cfg = DefaultCfg;
 `else
-  localparam cfg_t Cfg = '{
-      num_ports: 8,
-      num_vcs: 6,
-      num_terminals: 2,
-      deep_first: 5,
-      deep_last: 6,
-      loop_port: 7,
-      shallow_depth: 64,
-      deep_depth: 512,
-      eject_depth: 40,
-      column_depth: 8,
-      subswitch: 4,
-      track_entries: 512,
-      reorder_lines: 512,
-      target_entries: 64,
-      filter_buckets: 64,
-      macro_bits: 4096
-  };
+  localparam cfg_t Cfg = cj_test_cfg_pkg::eight_port_cfg(5);
 `endif
   localparam int NumPorts = Cfg.num_ports;
   localparam int NumVcs = Cfg.num_vcs;

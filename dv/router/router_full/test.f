@@ -1,5 +1,6 @@
 +define+CJ_PRODUCT
 -f rtl/router.f
+dv/common/cj_test_cfg_pkg.sv
 dv/common/cj_route_model.sv
 dv/common/cj_net_builder.sv
 dv/common/cj_link_pkg.sv
