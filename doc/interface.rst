@@ -423,7 +423,10 @@ states, or three when it starts in the first cycle after reset. Unused bits read
 * a ``PORT_CFG`` write with a role the port cannot take, a ``GROUP_COUNT`` above 129 or a ``ROUTER_COUNT``
   above 16.
 
-Writes to RW registers are accepted at any time and take effect from the next cycle. Decisions already
+Writes to RW registers are accepted at any time and take effect from the cycle after the one in which
+PREADY is high, so a transfer that completes at the same edge as the write still sees the old value. For
+example, an AW waiting on an initiator port is accepted at the earliest one cycle after the write that sets
+``CTRL.ENABLE`` completes. Decisions already
 taken are kept, so a new ``MODE`` applies to packets injected afterwards and a port that is asleep stays
 asleep when ``IDLE_TIME`` changes. A new ``TIMEOUT`` or ``LIFETIME`` applies to every check made after the write,
 including checks of requests already outstanding.

@@ -294,5 +294,10 @@ lookahead from the new destination, which is the issuing terminal's port, so a p
 twice. Only terminals of the same router can reach it.
 
 cj_regs decodes APB, holds the configuration and drives ``router_cfg_t`` to the router and endpoints. It
-accepts routing-state writes only while ``ENABLE`` is 0 and the drained status is high. Event counters sit in
-cj_regs and count the event pulses of the units.
+accepts routing-state writes only while ``ENABLE`` is 0 and the drained status is high. The access is checked
+in its second cycle and written at the edge that completes it, together with PREADY. The event counters, the
+sleep time base and the interrupt sources sit in cj_regs_counters below it. An endpoint reports route drops
+with one bit per class, because its request and response staging can each drop a head in the same cycle.
+
+cj_fifo and cj_skid keep their ready low in reset and in the first cycle after it, so no port built on them
+takes a transfer while the logic behind it is in reset.

@@ -57,7 +57,8 @@ stale incarnations, decode errors and resets under traffic.
 ep_target_netif drives the target side and network interface with request packets and a memory model that
 answers out of order with random backpressure and error codes. With ``+mem_interleave`` the memory model
 also interleaves the read data of up to eight IDs beat by beat. It checks lifetime drops, the same-line write
-hold at the memory port, per-VC ejection reassembly and flit-by-flit injection across classes.
+hold at the memory port, per-VC ejection reassembly, flit-by-flit injection across classes, and route drops
+of a request and a response in the same cycle, each counted.
 
 Group test
 ----------
@@ -123,5 +124,6 @@ target             lifetime drop, target table full, memory SLVERR and DECERR, o
                    read data of different IDs interleaved
 AXI                INCR, WRAP and FIXED, narrow and unaligned bursts, WRAP touching one line twice, exclusive
                    access, each DECERR cause
-registers          each PSLVERR cause, ``INT_STATUS`` clear meeting an event, access in the first cycle after reset
+registers          each PSLVERR cause, ``INT_STATUS`` clear meeting an event, access in the first cycle after reset,
+                   configuration unchanged until the cycle after PREADY
 =================  ========================================================================================

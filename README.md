@@ -33,7 +33,7 @@ product size, with minimal routing. Each unit below has passed its own tests in 
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level |
-| Top | cj_dfr, cj_regs, cj_event_counter, cj_loopback | regs, loopback |
+| Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback |
 
 The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
 findings and their tests are in `doc/design_review.rst`, and the test plan is `doc/test_plan.rst`. Software sees
@@ -79,29 +79,26 @@ weakness found while testing.
   input ports, allocators and endpoints do not, and the idle-power run (gate-level activity, report_power at
   the typical corner) has not been made.
 - The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
-  shift under UGAL-L) are not measured. Its first runs found two faults that are still open. CTRL.ENABLE takes
-  effect one cycle before the APB write that sets it completes, so an AW already waiting is accepted before
-  PREADY. With random initial state and a reset asserted from time zero, the read-address assertion of
-  cj_rf_1r1w in an endpoint's ejection buffer fires at the first clock edge, because the wrapper has no reset
-  to qualify its assertions.
+  shift under UGAL-L) are not measured. No testbench instantiates cj_dfr yet, so the top-level assertion that
+  every port is quiet in reset (a_ports_quiet_in_reset) has been linted and elaborated but never simulated.
 - make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
   timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
   add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
   the ejection read.
-- Ages are kept as differences of 16-bit time stamps, so a wait of more than 65,535 cycles in one router or
-  one endpoint queue is undercharged.
-- Each endpoint event output is one bit wide, so two events of one kind in one cycle of one endpoint (a DECERR
-  on AW and on AR) count once.
+- Ages are kept as differences of 16-bit time stamps (the router's output port and the endpoint's network
+  interface), so a wait of more than 65,535 cycles in one router or one endpoint queue is undercharged and an
+  expired request can still execute. No test waits that long yet.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
 - No test sends a flit that breaks the upstream credit rule, so the input port's credit-rule assertion has
   never been seen to fire.
 - The product-size tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
-- cj_regs is about 720 lines, over the team's 600-line guide for one module.
 - Five of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
   `make mutants` from failing on them. M007 (input port empty flag) shows that router_level never checks that
   link_ready stays low while flits are buffered. M010 (a head in a receive register keeping its output busy)
   shows that no directed test covers a head arriving as the idle timer expires. M014, M023 and M028 change a
   reset value or a bound that no reachable input reaches and are probably equivalent, but none has been proved
-  so with eqy or mcy.
+  so. M014 and M023 change a reset value that reaches a module output (pick_spec_o, next_write_word_o) which
+  the user reads only with its valid flag, so a proof must cover the user too. An eqy run of M028 on cj_regs
+  did not get through its partition step in 15 minutes.
