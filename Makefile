@@ -10,38 +10,34 @@ ALL_TESTS := $(notdir $(patsubst %/,%,$(dir $(shell find dv -name test.f | sort)
 PRODUCT_TESTS := $(shell grep -Ev '^\s*(\#|$$)' dv/product_tests.txt 2>/dev/null)
 TESTS ?= $(filter-out $(PRODUCT_TESTS),$(ALL_TESTS))
 
-# Shipped builds as file-list:top pairs
-LINT_BUILDS := $(shell cat rtl/builds.txt 2>/dev/null)
+# The compiler cache lives in the build folder, so a clean clone with an empty HOME
+# works and the mutants reuse the objects of the test builds
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := 1
 
-VERILATOR_LINT := verilator --lint-only -Wall --timing
-SLANG := slang --error-limit=50
-
+# The check scripts run their work as sub-makes. Under make -j they share its job
+# slots, so make -j8 lint test elab mutants keeps eight jobs busy in all four.
 .PHONY: all lint test test-product elab model mutants clean
 
 all: lint test elab
 
 lint:
-	@set -e; for build in $(LINT_BUILDS); do \
-	  list=$${build%%:*}; top=$${build##*:}; \
-	  echo "lint $$top ($$list)"; \
-	  $(VERILATOR_LINT) -f $$list --top-module $$top; \
-	  $(SLANG) -f $$list --top $$top -q; \
-	done
+	+@scripts/lint.sh $(BUILD)/lint $(JOBS)
 
 test:
-	@scripts/run_tests.sh $(BUILD)/tests $(JOBS) $(SEED) $(TESTS)
+	+@scripts/run_tests.sh $(BUILD)/tests $(JOBS) $(SEED) $(TESTS)
 
 test-product:
 	@scripts/run_tests.sh $(BUILD)/tests 2 $(SEED) $(PRODUCT_TESTS)
 
 elab:
-	@scripts/elab.sh $(BUILD)/elab
+	+@scripts/elab.sh $(BUILD)/elab $(JOBS)
 
 model:
 	@scripts/model.sh $(BUILD)/model
 
 mutants:
-	@scripts/mutants.sh $(BUILD)/mutants
+	+@scripts/mutants.sh run $(BUILD)/mutants $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
