@@ -1,43 +1,150 @@
 #!/usr/bin/env bash
-# Builds and runs the named tests; prints one line per run and a closing count.
+# Builds and runs the named tests; prints one line per run and a closing count
+#   scripts/run_tests.sh OUT JOBS SEED TEST...
 set -u
-out=$1; jobs=$2; seed=$3; shift 3
-mkdir -p "$out"
+# shellcheck source=scripts/jobs.sh
+source "$(dirname "$0")/jobs.sh"
 
-run_one() {
-  local name=$1 out=$2 seed=$3
-  local dir; dir=$(dirname "$(find dv -path "*/$name/test.f" | head -n 1)")
-  local work=$out/$name
+# Verilate and compile one configuration. The C++ make is a sub-make of the
+# scheduler, so its compiles share the scheduler's job slots.
+build_config() {
+  local dir=$1 list=$2 TIMEFORMAT='%R %U %S'
+  rm -rf "$dir/obj" "$dir/built"
+  mkdir -p "$dir"
+  { time verilate_and_compile "$dir" "$list" > "$dir/build.log" 2>&1; } 2> "$dir/time" && mv "$dir/time" "$dir/built"
+}
+
+# C++ at -O0 by default: the flattened 512-flit ports compile in about a minute instead of twenty.
+# The model headers are included as text rather than precompiled, because gcc writes a
+# different precompiled header every time and ccache would then miss on every file.
+verilate_and_compile() {
+  local dir=$1 list=$2
+  verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -O2 --top-module tb \
+      --output-split 4000 --output-split-cfuncs 4000 --output-groups 0 \
+      -f "$list" --Mdir "$dir/obj" -o sim \
+    && make -C "$dir/obj" -f Vtb.mk OBJCACHE="$(command -v ccache || true)" \
+      OPT_FAST="${CXX_OPT:--O0}" OPT_SLOW="${CXX_OPT:--O0}" \
+      VK_PCH_I_FAST="-include Vtb__pch.h" VK_PCH_I_SLOW="-include Vtb__pch.h"
+}
+
+# One line of run.args against its configuration's binary
+run_test() {
+  local out=$1 dir=$2 name=$3 index=$4 seed=$5
+  local work=$out/$name line log status=0 TIMEFORMAT='%R %U %S'
   mkdir -p "$work"
-  # C++ at -O0 by default: the flattened 512-flit ports compile in about a minute instead of twenty
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -O2 --top-module tb -j "${BUILD_JOBS:-4}" \
-      -MAKEFLAGS "OPT_FAST=${CXX_OPT:--O0} OPT_SLOW=${CXX_OPT:--O0}" \
-      -f "$dir/test.f" --Mdir "$work/obj" -o sim > "$work/build.log" 2>&1; then
-    echo "FAIL $name (build, see $work/build.log)"
+  line=$(run_lines "$name" | sed -n "$((index + 1))p")
+  log=$work/run$index.log
+
+  # A broken build is reported once, by the first run
+  if [ ! -f "$dir/built" ]; then
+    [ "$index" -eq 0 ] && echo "FAIL $name (build, see $dir/build.log)" | tee "$work/result$index"
     return
   fi
-  local args=("")
-  [ -f "$dir/run.args" ] && mapfile -t args < <(grep -v '^\s*#' "$dir/run.args" | grep -v '^\s*$')
-  local index=0
-  for line in "${args[@]}"; do
-    local log=$work/run$index.log
-    # shellcheck disable=SC2086
-    local status=0
-    timeout 1200 "$work/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1 || status=$?
-    if [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -Eq '%Error|%Fatal|Assertion failed' "$log"; then
-      echo "PASS $name $line"
-    elif [ "$status" -eq 124 ]; then
-      echo "FAIL $name $line (wall-clock timeout, see $log)"
-    else
-      echo "FAIL $name $line (see $log)"
-    fi
-    index=$((index + 1))
-  done
-}
-export -f run_one
 
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {} '"$out $seed" | tee "$out/summary.txt"
+  # shellcheck disable=SC2086
+  { time timeout 1200 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1; } \
+    2> "$work/time$index" || status=$?
+  if [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -Eq '%Error|%Fatal|Assertion failed' "$log"; then
+    echo "PASS $name $line"
+  elif [ "$status" -eq 124 ]; then
+    echo "FAIL $name $line (wall-clock timeout, see $log)"
+  else
+    echo "FAIL $name $line (see $log)"
+  fi | tee "$work/result$index"
+}
+
+test_dir() {
+  dirname "$(find dv -path "*/$1/test.f" | head -n 1)"
+}
+
+# Plusargs of every run, one line each; a test without run.args runs once with none
+run_lines() {
+  local dir; dir=$(test_dir "$1")
+  if [ -f "$dir/run.args" ]; then
+    grep -v '^\s*#' "$dir/run.args" | grep -v '^\s*$'
+  else
+    echo ""
+  fi
+}
+
+case ${1:-} in
+  --build)
+    shift
+    build_config "$@"
+    exit 0
+    ;;
+  --run)
+    shift
+    run_test "$@"
+    exit 0
+    ;;
+esac
+
+out=$1; jobs=$2; seed=$3; shift 3
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+rm -f "$out"/*/result* "$out"/*/time* "$out/summary.txt"
+
+# Tests with equal test.f files share one build, named after the list's hash
+declare -A config_of cost_of
+for name in "$@"; do
+  dir=$(test_dir "$name")
+  if [ "$dir" = . ]; then
+    echo "FAIL $name (no dv/**/$name/test.f)"
+    mkdir -p "$out/$name" && echo "FAIL $name (no test.f)" > "$out/$name/result0"
+    continue
+  fi
+  key=$(sha1sum < "$dir/test.f" | cut -c1-12)
+  config_of[$name]=$key
+  [ -n "${cost_of[$key]:-}" ] || cost_of[$key]="$(list_bytes "$dir/test.f") $dir/test.f"
+done
+
+# Largest builds first, then every run in test order, so long builds start at once
+# and runs fill the slots while they compile
+makefile=$out/tests.mk
+{
+  echo ".PHONY: all"
+  printf 'all:'
+  for key in "${!cost_of[@]}"; do
+    echo "${cost_of[$key]%% *} $key"
+  done | sort -rn | while read -r _ key; do printf ' %s' "$out/builds/$key/stamp"; done
+  for name in "$@"; do
+    [ -n "${config_of[$name]:-}" ] || continue
+    count=$(run_lines "$name" | wc -l)
+    for ((index = 0; index < count; index++)); do printf ' run-%s-%d' "$name" "$index"; done
+  done
+  echo
+  for key in "${!cost_of[@]}"; do
+    printf '%s:\n\t+@scripts/run_tests.sh --build %s %s\n\ttouch $@\n' \
+      "$out/builds/$key/stamp" "$out/builds/$key" "${cost_of[$key]#* }"
+  done
+  for name in "$@"; do
+    [ -n "${config_of[$name]:-}" ] || continue
+    count=$(run_lines "$name" | wc -l)
+    for ((index = 0; index < count; index++)); do
+      printf '.PHONY: run-%s-%d\nrun-%s-%d: %s\n\t@scripts/run_tests.sh --run %s %s %s %d %s\n' \
+        "$name" "$index" "$name" "$index" "$out/builds/${config_of[$name]}/stamp" \
+        "$out" "$out/builds/${config_of[$name]}" "$name" "$index" "$seed"
+    done
+  done
+} > "$makefile"
+rm -f "$out"/builds/*/stamp
+
+run_jobs "$makefile" "$jobs"
+
+# Results in test and run order. A run that left no result counts as a failure.
+for name in "$@"; do
+  if [ -z "${config_of[$name]:-}" ] || [ ! -f "$out/builds/${config_of[$name]}/built" ]; then
+    cat "$out/$name/result0" 2> /dev/null || echo "FAIL $name (no result)"
+    continue
+  fi
+  mapfile -t lines < <(run_lines "$name")
+  [ ${#lines[@]} -gt 0 ] || echo "FAIL $name (no runs in run.args)"
+  for index in "${!lines[@]}"; do
+    cat "$out/$name/result$index" 2> /dev/null || echo "FAIL $name ${lines[$index]} (no result)"
+  done
+done > "$out/summary.txt"
 passed=$(grep -c '^PASS' "$out/summary.txt")
 failed=$(grep -c '^FAIL' "$out/summary.txt")
 expected_fail=0
