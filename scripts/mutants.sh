@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # One-line RTL faults: draw rows into dv/mutants.tsv, or run every row against its test
 #   scripts/mutants.sh draw N FILE_GLOB...
-#   scripts/mutants.sh run [build-folder]
+#   scripts/mutants.sh run [build-folder [jobs]]
 set -euo pipefail
+# shellcheck source=scripts/jobs.sh
+source "$(dirname "$0")/jobs.sh"
 table=${MUTANT_TABLE:-dv/mutants.tsv}
 
 # Fault for one line, tried in this fixed order from a start picked by the row number.
@@ -113,37 +115,52 @@ draw() {
   rm -f "$pool" "$pool.drawn"
 }
 
-# One mutant in its own copy of the tree; prints the result line
+# One mutant in its own copy of the tree; prints the result line. Its test must have
+# passed on the unchanged tree first, or a kill would mean nothing.
 run_one() {
-  local out=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local out=$1 id=$2 file line old new test
+  IFS=$'\t' read -r _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local copy=$out/trees/$id result
-  rm -rf "$copy"
-  cp -r "$out/tree" "$copy"
-  if ! OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
-      if ($. == $ENV{LINE}) {
-        my ($indent, $body) = /^(\s*)(.*?)\s*$/;
-        (my $code = $body) =~ s/\s*\/\/.*$//;
-        $code eq $ENV{OLD} or exit 3;
-        $_ = $indent . $ENV{NEW} . "\n";
-      }
-      print;' "$copy/$file"; then
-    result="line-gone"
+  rm -rf "$copy" "$out/runs/$id"
+  if ! grep -q '^PASS' "$out/base/$test/summary.txt" 2> /dev/null \
+      || grep -q '^FAIL' "$out/base/$test/summary.txt"; then
+    result="baseline-fail"
   else
-    (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true
-    if grep -q '(build' "$out/$id.log"; then
-      result="no-build"
-    elif grep -q 'wall-clock timeout' "$out/$id.log"; then
-      result="timeout"
-    elif grep -q '^FAIL' "$out/$id.log"; then
-      result="killed"
-    elif grep -q '^PASS' "$out/$id.log"; then
-      result="survived"
+    cp -r "$out/tree" "$copy"
+    if ! OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
+        if ($. == $ENV{LINE}) {
+          my ($indent, $body) = /^(\s*)(.*?)\s*$/;
+          (my $code = $body) =~ s/\s*\/\/.*$//;
+          $code eq $ENV{OLD} or exit 3;
+          $_ = $indent . $ENV{NEW} . "\n";
+        }
+        print;' "$copy/$file"; then
+      result="line-gone"
     else
-      result="no-run"
+      # A build error or a wall-clock time-out is never a kill. Only a failing run,
+      # which includes the testbench's cycle watchdog, kills the mutant.
+      (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true
+      if grep -q '(build' "$out/$id.log"; then
+        result="no-build"
+      elif grep -q 'wall-clock timeout' "$out/$id.log"; then
+        result="timeout"
+      elif grep -q '^FAIL' "$out/$id.log"; then
+        result="killed"
+      elif grep -q '^PASS' "$out/$id.log"; then
+        result="survived"
+      else
+        result="no-run"
+      fi
     fi
   fi
   rm -rf "$copy" "$out/runs/$id"
-  printf '%s\t%s\t%s:%s\t%s\n' "$result" "$id" "$file" "$line" "$test"
+  printf '%s\t%s\t%s:%s\t%s\n' "$result" "$id" "$file" "$line" "$test" > "$out/results/$id"
+}
+
+# The unchanged tree against one test
+run_base() {
+  local out=$1 test=$2
+  (cd "$out/tree" && scripts/run_tests.sh "$out/base/$test" 1 1 "$test" > "$out/base/$test.log" 2>&1) || true
 }
 
 run() {
@@ -153,30 +170,40 @@ run() {
   out=$(cd "$out" && pwd)
   local root
   root=$(pwd)
-  rm -rf "$out/tree" "$out/trees" "$out/runs" "$out/base"
-  mkdir -p "$out/tree" "$out/trees"
-  tar -C "$root" --exclude=./build --exclude=./.git --exclude="./${out#"$root"/}" -cf - . | tar -C "$out/tree" -xf -
+  rm -rf "$out/tree" "$out/trees" "$out/runs" "$out/base" "$out/results"
+  mkdir -p "$out/tree" "$out/trees" "$out/base" "$out/results"
+  # Build folders stay out of the copy, or every mutant would copy them again
+  tar -C "$root" --exclude='./build*' --exclude=./.git --exclude="./$(dirname "${out#"$root"/}")" -cf - . \
+    | tar -C "$out/tree" -xf -
 
-  # Fast C++ compiles, because each mutant rebuilds its test once
-  export CXX_OPT=-O0 BUILD_JOBS=2
+  # Each test runs once on the unchanged tree, then its mutants follow in any free slot.
+  # Mutants of the largest builds go first. The shared compiler cache holds the unchanged
+  # objects, so a mutant recompiles only the C++ files its line changes.
+  local rows tests test dir makefile=$out/mutants.mk
+  declare -A cost
+  rows=$(awk -F'\t' '/^M[0-9]+\t/ { print $1 "\t" $6 }' "$table")
+  tests=$(cut -f2 <<< "$rows" | sort -u)
+  for test in $tests; do
+    dir=$(dirname "$(find dv -path "*/$test/test.f" | head -n 1)")
+    cost[$test]=0
+    [ -f "$dir/test.f" ] && cost[$test]=$(list_bytes "$dir/test.f")
+  done
+  {
+    printf '.PHONY: all\nall: '
+    for test in $tests; do echo "${cost[$test]} base-$test"; done | sort -rn | cut -d' ' -f2 | tr '\n' ' '
+    while IFS=$'\t' read -r id test; do echo "${cost[$test]} $id"; done <<< "$rows" \
+      | sort -k1,1rn -k2,2 | cut -d' ' -f2 | tr '\n' ' '
+    echo
+    for test in $tests; do
+      printf '.PHONY: base-%s\nbase-%s:\n\t+@scripts/mutants.sh --base %s %s\n' "$test" "$test" "$out" "$test"
+    done
+    while IFS=$'\t' read -r id test; do
+      printf '.PHONY: %s\n%s: base-%s\n\t+@scripts/mutants.sh --one %s %s\n' "$id" "$id" "$test" "$out" "$id"
+    done <<< "$rows"
+  } > "$makefile"
+  run_jobs "$makefile" "$jobs"
+  cat "$out"/results/M* > "$out/results.txt" 2> /dev/null || true
 
-  # Each test must pass on the unchanged tree, or its kills mean nothing
-  local tests
-  tests=$(awk -F'\t' '/^M[0-9]+\t/ { print $6 }' "$table" | sort -u)
-  # shellcheck disable=SC2086
-  (cd "$out/tree" && scripts/run_tests.sh "$out/base" "$jobs" 1 $tests > "$out/base.log" 2>&1) || true
-  local failing
-  failing=$(awk '/^FAIL/ { print $2 }' "$out/base.log" | sort -u)
-
-  export -f run_one
-  awk -F'\t' '/^M[0-9]+\t/' "$table" | while IFS=$'\t' read -r id file line old new test; do
-    if grep -qx "$test" <<< "$failing"; then
-      printf 'baseline-fail\t%s\t%s:%s\t%s\n' "$id" "$file" "$line" "$test"
-    else
-      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" >&3
-    fi
-  done 3> "$out/queue" > "$out/results.txt"
-  xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$0" "$@"' "$out" < "$out/queue" >> "$out/results.txt"
   # Survivors already in the known-issues list are reported but do not fail the run
   local known=dv/mutant_survivors.txt listed=0
   if [ -f "$known" ]; then
@@ -201,6 +228,14 @@ run() {
 }
 
 case ${1:-} in
+  --one)
+    shift
+    run_one "$@"
+    ;;
+  --base)
+    shift
+    run_base "$@"
+    ;;
   draw)
     shift
     [ $# -ge 2 ] || { echo "usage: mutants.sh draw N FILE_GLOB..."; exit 1; }
