@@ -202,7 +202,10 @@ run() {
     done <<< "$rows"
   } > "$makefile"
   run_jobs "$makefile" "$jobs"
-  cat "$out"/results/M* > "$out/results.txt" 2> /dev/null || true
+  local id
+  while IFS=$'\t' read -r id test; do
+    cat "$out/results/$id" 2> /dev/null || printf 'no-run\t%s\t-\t%s\n' "$id" "$test"
+  done <<< "$rows" > "$out/results.txt"
 
   # Survivors already in the known-issues list are reported but do not fail the run
   local known=dv/mutant_survivors.txt listed=0
