@@ -41,20 +41,47 @@ the block through `sw/cj_dfr_regs.h`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang and GNU make. The test command is
+The tools are Verilator 5.052, slang, Yosys with read_slang, GNU make and ccache. The test command is
 
 ```
 make lint test elab mutants
 ```
 
-which is what `.ci/run` calls. `make lint` runs `verilator --lint-only -Wall` and slang on every build listed in
-`rtl/builds.txt`, `make test` builds and runs every self-checking test under `dv/` from random initial state with
-assertions on, `make elab` elaborates the builds in Yosys and fails on latches other than the clock-gate latch,
-logic loops and bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv` against their
-tests. `make test TESTS="<folder> ..."` runs selected tests. Three tests build at the product size, which took 10 to 40
-minutes to compile with optimized C++, so they are listed in `dv/product_tests.txt` and run by `make test-product`
-instead of `make test`. Tests compile their C++ at -O0, which cuts the build of the 512-flit ports from about
-twenty minutes to one. `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
+which `.ci/run` calls as `make -k -j$(nproc) lint test elab mutants`, after installing the distribution packages
+it needs. `make lint` runs `verilator --lint-only -Wall` and slang on every build listed in `rtl/builds.txt`,
+`make test` builds and runs every self-checking test under `dv/` from random initial state with assertions on,
+`make elab` elaborates the builds in Yosys and fails on latches other than the clock-gate latch, logic loops and
+bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv` against their tests.
+`make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
+
+A test is a folder under `dv/` with a `test.f` file list and a `run.args` file that holds the plusargs of one
+run per line (a test without `run.args` runs once with none). `make test TESTS="<folder> ..."` runs selected
+tests. Tests whose `test.f` files are equal share one build, so a new scenario for an existing testbench costs no
+extra compile, whether it is a line in `run.args` or a new folder with a copy of `test.f`. Every run is a job of
+its own, so the runs of one test spread over the free cores once their build is done. Builds with the largest
+file lists start first, because they take longest.
+
+Every check script hands its work to make as a list of jobs. `JOBS` sets the number of job slots (the core count
+by default). Under `make -j` the scripts take their slots from make instead, so in `.ci/run` the four targets
+share the cores, and the long lint and elaboration of `cj_dfr` overlap with the test builds. Verilator's C++
+compile runs in the same slots, so `BUILD_JOBS` is no longer used.
+
+Tests compile their C++ at -O0, which cuts the build of the 512-flit ports from about twenty minutes to one.
+The compiles go through ccache, with the cache in `$(BUILD)/ccache`, so a clean clone with an empty `HOME`
+works. Verilator writes the model in files of about 4,000 statements (`--output-split`), so a mutant recompiles
+only the few files its line changes and takes the rest from the cache. Three tests build at the product size,
+which took 10 to 40 minutes to compile with optimized C++, so they are listed in `dv/product_tests.txt` and run
+by `make test-product` instead of `make test`.
+
+Each mutant's test first runs on an unchanged copy of the tree. The mutant is then applied to a copy of its
+own, built and run with every line of `run.args`. Only a failing run kills it, and the testbench's cycle
+watchdog counts as a failing run. A build error or the 1,200 s wall-clock limit of a run is reported as
+`no-build` or `timeout` and fails `make mutants`, as an unlisted survivor does.
+
+The model headers are included as text instead of through gcc's precompiled header, because gcc writes a
+different precompiled header on every build and ccache would then miss on every file that uses it. On the
+crossbar test this made a mutant rebuild take 29 s of CPU time instead of 229 s, at the price of about 70%
+more CPU time for the first build of a configuration.
 
 ## Measured results
 
@@ -103,6 +130,14 @@ weakness found while testing.
   never been seen to fire.
 - The product-size tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - cj_regs is about 720 lines, over the team's 600-line guide for one module.
+- The wall time of `.ci/run` with the parallel scripts has not been measured on an idle machine. The shared
+  8-core machine ran at load averages of 20 to 55 while the parts were timed, which stretched every wall time
+  three to six times over its CPU time. The longest single jobs set the floor. The Verilator lint of `cj_dfr`
+  took 188 s of CPU time (1,029 s wall at a load of about 35) and the group test's front end alone will take
+  more than 5 minutes when it joins `make test`.
+- `make mutants` builds and runs its nine tests again on an unchanged copy of the tree, beside `make test`. When
+  both compile one configuration at the same time ccache saves nothing, so `.ci/run` pays for those builds
+  twice.
 - Five of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
   `make mutants` from failing on them. M007 (input port empty flag) shows that router_level never checks that
   link_ready stays low while flits are buffered. M010 (a head in a receive register keeping its output busy)
