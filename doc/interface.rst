@@ -292,36 +292,117 @@ leaves (6, 3) on terminal port 5. The request travels on VC 0 up to the global l
 Routing modes
 ~~~~~~~~~~~~~
 
-``MODE`` chooses the routing per class. The source decision is made by the endpoint before injection.
+``MODE`` chooses the routing of each class. The endpoint decides the route of every head it injects, and in
+progressive mode the second router of the path may revise a minimal decision once. Both decisions weigh
+congestion estimates of the deciding router's own output ports, so they use local information only.
 
-===========  ===============================================================================================
-Mode         Source decision
-===========  ===============================================================================================
-minimal      always the minimal route
-Valiant      always through an intermediate group
-UGAL-L       through an intermediate group when q\ :sub:`min` > 2 q\ :sub:`nm` + ``UGAL_THRESHOLD``, else minimal
-progressive  as UGAL-L at the source, and a packet that went minimal is marked for one re-evaluation
-===========  ===============================================================================================
+Congestion estimate
+'''''''''''''''''''
 
-The intermediate group is drawn at random and is never the source or the destination group. When the source
-and destination groups are equal, or N < 3, every mode routes minimally. q is the congestion estimate of the
-source router's first output port on each route, which is the number of class credits in use on that port
-plus ``SLEEP_PENALTY`` while the port's sleep request or acknowledge is high. The estimates are registered,
-so they lag the credit counts by a few cycles.
+For output port p and class c the estimate is the 11-bit value
 
-A marked packet is re-evaluated at the next router if it enters it over a local port. That router applies the
-UGAL-L rule to its minimal port and one of its own global ports whose far group is neither the source nor the
-destination group (the choice among several is free). If it takes the global port it sets nonminimal and the
-intermediate group to that port's far group. The mark is cleared when the packet leaves either way. Traffic
-within one group is always minimal.
+    E[p][c] = min(U[p][c] + S[p] x ``SLEEP_PENALTY``, 2047)
+
+where U[p][c] is the sum of used[v] over the three VCs of class c (the flits sent on p and not yet credited,
+see `Credit channel`_) and S[p] is 1 while the sleep request or the sleep acknowledge of output p is high,
+else 0. A port that is asleep or waking is therefore charged the penalty on top of its queue. A decision made
+in cycle t uses the counts and handshake levels of cycle t - 2. The estimate exists for every port, whatever
+its role.
+
+Source decision
+'''''''''''''''
+
+Let s be this node's group, d the destination group, N = ``GROUP_COUNT`` and c the packet's class. A packet
+whose destination is invalid is dropped at the endpoint (see `Route computation`_) and takes no decision.
+When d = s or N < 3 there is no eligible intermediate group, so every mode routes the packet minimally and
+leaves it unmarked. Otherwise the endpoint draws an intermediate group I (below) in every mode but minimal and
+computes two ports at its own router by the rules of `Route computation`_: P\ :sub:`min` with nonminimal 0
+and P\ :sub:`nm` with nonminimal 1 and intermediate I. UGAL-L takes the intermediate group exactly when
+
+    3 x E[P\ :sub:`min`][c]  >  5 x E[P\ :sub:`nm`][c] + ``UGAL_THRESHOLD``
+
+The factors 3 and 5 are the links of the longest minimal path and of the longest Valiant path. The left side
+is a 13-bit and the right side a 14-bit unsigned value, neither can overflow, and the comparison is unsigned.
+``UGAL_THRESHOLD`` (0 to 255) biases the choice toward minimal, and on equality the packet goes minimally.
+With E = 10 on both ports, for example, 30 > 50 + T never holds, while E[P\ :sub:`min`] = 40 against
+E[P\ :sub:`nm`] = 20 takes the intermediate group for any threshold up to 19.
+
+===========  ===================================  ==========  ============  ===========  ==================
+Mode         Route taken when d differs from s    nonminimal  intermediate  progressive  lookahead
+             and N >= 3
+===========  ===================================  ==========  ============  ===========  ==================
+minimal      minimal                              0           0             0            P\ :sub:`min`
+Valiant      through I                            1           I             0            P\ :sub:`nm`
+UGAL-L       through I if the inequality holds    1           I             0            P\ :sub:`nm`
+UGAL-L       minimal otherwise                    0           0             0            P\ :sub:`min`
+progressive  through I if the inequality holds    1           I             0            P\ :sub:`nm`
+progressive  minimal otherwise, marked            0           0             1            P\ :sub:`min`
+===========  ===================================  ==========  ============  ===========  ==================
+
+Every packet with d = s or N < 3 leaves the endpoint with nonminimal, intermediate and progressive all 0 and
+lookahead P\ :sub:`min`. Note that when P\ :sub:`min` and P\ :sub:`nm` are the same port, UGAL-L always
+routes minimally.
+
+Intermediate group
+''''''''''''''''''
+
+Each endpoint has its own 32-bit LFSR, which steps only when the endpoint draws. Class 0 takes a 16-bit value
+w from bits 15:0 and class 1 from bits 31:16, so both classes can draw in one cycle. The draw avoids a divide:
+
+1. r = (w x (N - 2)) >> 16, which lies in 0 to N - 3.
+2. I = r, plus 1 if r >= min(s, d).
+3. I is raised by 1 more if it is now >= max(s, d).
+
+I is thus never s or d, and every other group is drawn for either floor(65536 / (N - 2)) or
+ceil(65536 / (N - 2)) of the 65,536 values of w. With N = 9, s = 2 and d = 6, r = 0 to 6 gives I = 0, 1, 3, 4,
+5, 7 and 8.
+
+Progressive re-evaluation
+'''''''''''''''''''''''''
+
+A router re-evaluates a head that it receives on a port with role local when the head's progressive bit is
+set, its destination group is not this router's group and it is not dropped. Its minimal port m is the
+lookahead it arrived with. The candidates are this router's ports with role global whose far group
+(g + j + 1) mod N, with j the port's neighbour field, is neither src.group nor dst.group. The candidate G is
+the one with the smallest E[G][c], and the lower port number on a tie. The head is diverted to G when a
+candidate exists and
+
+    3 x E[m][c]  >  5 x E[G][c] + ``UGAL_THRESHOLD``
+
+with the widths and the tie rule of the source decision and this router's own estimates and threshold. The
+router decides in cycle 2 of the hop (see `Latency and wake`_), so it weighs the estimates of cycle 0. Its own
+``MODE`` plays no part. A diverted head leaves on G, on its input VC + 1, with intermediate set to the
+far group of G. Its lookahead is the port toward dst.group at the router behind G, and because that router
+is in the intermediate group, nonminimal is already 0 on the link. A head that is not diverted leaves on m as
+usual. A sleeping G counts its penalty in E, and if a head is diverted to it anyway, the head wakes it like
+any head in a receive register.
+
+Every router clears the progressive bit of the heads it forwards, except a head that it received on a
+terminal port and sends on a local port. A marked packet is therefore re-evaluated at most once, at the
+second router of its path, and not at all if its source router sends it straight onto a global link. A
+diverted packet has taken exactly one local hop on VC 3c and leaves on a global port, so it still takes at
+most one local hop on each VC. Traffic within one group is always minimal.
+
+A re-evaluated head, diverted or not, starts its route computation one cycle late and so reaches the
+transmit pins one cycle later than other heads (see `Latency and wake`_). A head received on the same port in
+the next cycle is then also one cycle late, as is every head that follows in an unbroken run of heads, one
+per cycle.
+
+Counters
+''''''''
+
+``NONMINIMAL`` counts the heads that this node's endpoints send to the router with nonminimal set, which is
+one per source decision for an intermediate group. ``PROGRESSIVE`` counts the heads diverted by this router's
+re-evaluation.
 
 Latency and wake
 ----------------
 
 At zero load, a head on the receive pins of a link port in cycle 1 is on the transmit pins of its output in
-cycle 8, and in cycle 9 at a router that re-evaluates a progressive packet. If the output's sleep acknowledge
-is high when the head arrives, the head is on the transmit pins no later than cycle 7 + ``WAKE_LATENCY``, or
-cycle 8 if that is later, as long as the link layer keeps to its wake bound.
+cycle 8. If the output's sleep acknowledge is high when the head arrives, the head is on the transmit pins no
+later than cycle 7 + ``WAKE_LATENCY``, or cycle 8 if that is later, as long as the link layer keeps to its
+wake bound. A head whose route computation starts one cycle late (see `Progressive re-evaluation`_) adds that
+cycle to both bounds, so a re-evaluated head leaves in cycle 9 at zero load.
 
 Initiator ports
 ---------------
@@ -491,8 +572,8 @@ the same event in one cycle the counter adds all of them.
 =============================  ==============================================================================
 Offset                         Counter
 =============================  ==============================================================================
-0x400 NONMINIMAL               source decisions of this node's endpoints that chose an intermediate group
-0x404 PROGRESSIVE              progressive re-evaluations at this router that took a global port
+0x400 NONMINIMAL               heads sent by this node's endpoints with nonminimal set
+0x404 PROGRESSIVE              heads diverted to a global port by this router's re-evaluation
 0x408 BELLOW_CONFLICTS         writes held in a bellow because their bank was busy, all input ports
 0x40C ROUTE_DROPS              packets dropped whole by this router
 0x500 + 32k REQUESTS           line requests sent by endpoint k
