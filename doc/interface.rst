@@ -346,8 +346,9 @@ routes minimally.
 Intermediate group
 ''''''''''''''''''
 
-Each endpoint has its own 32-bit LFSR, which steps only when the endpoint draws. Class 0 takes a 16-bit value
-w from bits 15:0 and class 1 from bits 31:16, so both classes can draw in one cycle. The draw avoids a divide:
+Each endpoint has its own 32-bit LFSR, which steps only when the endpoint draws. Class 0 takes bits 15:0 and
+class 1 bits 31:16, so both classes can draw in one cycle, and the 16-bit value w is those bits XOR the
+endpoint's node ID. The draw avoids a divide:
 
 1. r = (w x (N - 2)) >> 16, which lies in 0 to N - 3.
 2. I = r, plus 1 if r >= min(s, d).
@@ -360,8 +361,8 @@ ceil(65536 / (N - 2)) of the 65,536 values of w. With N = 9, s = 2 and d = 6, r 
 Progressive re-evaluation
 '''''''''''''''''''''''''
 
-A router re-evaluates a head that it receives on a port with role local when the head's progressive bit is
-set, its destination group is not this router's group and it is not dropped. Its minimal port m is the
+A router re-evaluates a head that it receives on VC 0 or 3 of a port with role local when the head's
+progressive bit is set, its destination group is not this router's group and it is not dropped. Its minimal port m is the
 lookahead it arrived with. The candidates are this router's ports with role global whose far group
 (g + j + 1) mod N, with j the port's neighbour field, is neither src.group nor dst.group. The candidate G is
 the one with the smallest E[G][c], and the lower port number on a tie. The head is diverted to G when a

@@ -4,6 +4,8 @@ rtl/router/cj_vc_alloc.sv
 rtl/router/cj_switch_alloc.sv
 rtl/router/cj_bellow_mem.sv
 rtl/router/cj_route_compute.sv
+rtl/router/cj_ugal.sv
+rtl/router/cj_progressive.sv
 rtl/router/cj_slot_pool.sv
 rtl/router/cj_input_list.sv
 rtl/router/cj_input_port.sv

@@ -358,4 +358,29 @@ package cj_pkg;
     logic                   last;
   } ep_deliver_t;
 
+  // Congestion estimates and UGAL costs
+  localparam int unsigned EstimateWidth = 11;
+  localparam int unsigned CostWidth = 14;
+  localparam int unsigned MaxGlobalPorts = 8;
+
+  typedef logic [31:0][1:0][EstimateWidth-1:0] estimate_t;
+
+  typedef struct packed {
+    logic [MaxGlobalPorts-1:0]                          global_port;
+    logic [MaxGlobalPorts-1:0][GroupWidth-1:0]          far_group;
+    logic [1:0][MaxGlobalPorts-1:0][MaxGlobalPorts-1:0] ahead;
+    logic [1:0][MaxGlobalPorts-1:0][CostWidth-1:0]      detour_cost;
+    logic [1:0][31:0][CostWidth-1:0]                    minimal_cost;
+  } ugal_table_t;
+
+  // The longest minimal path has three links and the longest Valiant path five
+  function automatic logic [CostWidth-1:0] minimal_cost(logic [EstimateWidth-1:0] estimate);
+    return (CostWidth'(estimate) << 1) + CostWidth'(estimate);
+  endfunction
+
+  function automatic logic [CostWidth-1:0] detour_cost(logic [EstimateWidth-1:0] estimate,
+                                                       logic [7:0] threshold);
+    return (CostWidth'(estimate) << 2) + CostWidth'(estimate) + CostWidth'(threshold);
+  endfunction
+
 endpackage

@@ -22,7 +22,9 @@ module cj_endpoint #(
     output logic                event_decerr_o,
     output logic                event_lifetime_drop_o,
     output logic                event_route_drop_o,
-    output logic                drained_o
+    output logic                drained_o,
+    input  cj_pkg::estimate_t   estimate_i,
+    output logic                event_nonminimal_o
 );
 
   import cj_pkg::*;
@@ -103,7 +105,9 @@ module cj_endpoint #(
       .rx_flit_i         (rx_flit_i),
       .rx_credit_o       (rx_credit_o),
       .route_drop_o      (event_route_drop_o),
-      .idle_o            (netif_idle)
+      .idle_o            (netif_idle),
+      .estimate_i        (estimate_i),
+      .nonminimal_o      (event_nonminimal_o)
   );
 
   assign drained_o = initiator_drained && target_idle && netif_idle;

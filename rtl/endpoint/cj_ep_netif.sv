@@ -35,7 +35,9 @@ module cj_ep_netif #(
     input  cj_pkg::flit_t       rx_flit_i,
     output cj_pkg::credit_t     rx_credit_o,
     output logic                route_drop_o,
-    output logic                idle_o
+    output logic                idle_o,
+    input  cj_pkg::estimate_t   estimate_i,
+    output logic                nonminimal_o
 );
 
   import cj_pkg::*;
@@ -87,6 +89,30 @@ module cj_ep_netif #(
       wait_clock_q <= wait_clock_q + 1'b1;
     end
   end
+
+  // Source route decisions, filled in per class below
+  logic         [NumClasses-1:0]                route_fire;
+  node_id_t     [NumClasses-1:0]                route_dst;
+  logic         [NumClasses-1:0]                route_done;
+  logic         [NumClasses-1:0][PortWidth-1:0] route_ports;
+  route_state_t [NumClasses-1:0]                route_states;
+  logic         [NumClasses-1:0]                route_drops;
+
+  cj_ep_route #(
+      .Cfg      (Cfg),
+      .TermIndex(TermIndex)
+  ) u_route (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (cfg_i),
+      .estimate_i(estimate_i),
+      .valid_i   (route_fire),
+      .dst_i     (route_dst),
+      .valid_o   (route_done),
+      .port_o    (route_ports),
+      .route_o   (route_states),
+      .drop_o    (route_drops)
+  );
 
   // Injection
 
@@ -155,22 +181,12 @@ module cj_ep_netif #(
     end
 
     // Source router decision
-    cj_route_compute #(
-        .Cfg(Cfg)
-    ) u_route (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .cfg_i     (cfg_i),
-        .valid_i   (fire && source.head),
-        .here_i    (1'b1),
-        .out_port_i('0),
-        .dst_i     (source_head.dst),
-        .route_i   ('0),
-        .valid_o   (route_valid),
-        .port_o    (route_port),
-        .route_o   (route_state),
-        .drop_o    (route_drop)
-    );
+    assign route_fire[c] = fire && source.head;
+    assign route_dst[c]  = source_head.dst;
+    assign route_valid   = route_done[c];
+    assign route_port    = route_ports[c];
+    assign route_state   = route_states[c];
+    assign route_drop    = route_drops[c];
 
     // Head patch on the way into staging
     always_comb begin
@@ -267,17 +283,33 @@ module cj_ep_netif #(
     end
   end
 
+  // Heads sent with an intermediate group feed NONMINIMAL, at most one a cycle
+  /* verilator lint_off UNUSEDSIGNAL */  // only the route state is read
+  head_t send_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  nonminimal_sent;
+  logic  nonminimal_q;
+
+  assign send_head = head_t'(send_flit.data);
+  assign nonminimal_sent = send && send_flit.head && send_head.route.nonminimal;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_valid_q   <= 1'b0;
       last_class_q <= 1'b0;
+      nonminimal_q <= 1'b0;
     end else begin
       tx_valid_q <= send;
       if (send) begin
         last_class_q <= send_class;
       end
+      if (nonminimal_q || nonminimal_sent) begin
+        nonminimal_q <= nonminimal_sent;
+      end
     end
   end
+
+  assign nonminimal_o = nonminimal_q;
 
   always_ff @(posedge clk_i) begin
     if (send) begin

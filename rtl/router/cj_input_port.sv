@@ -28,7 +28,11 @@ module cj_input_port #(
     output logic                [ cj_pkg::PortWidth-1:0] rx_head_port_o,
     output logic                                         drop_o,
     output logic                                         conflict_o,
-    output logic                                         empty_o
+    output logic                                         empty_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // terminal and loopback ports never re-evaluate
+    input  cj_pkg::ugal_table_t                          reeval_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         progressive_o
 );
 
   import cj_pkg::*;
@@ -145,14 +149,47 @@ module cj_input_port #(
   assign drop_flit = rx_valid_q && (rx_head_q ? head_drop : rx_drop_q[rx_vc_q]);
   assign keep = rx_valid_q && !drop_flit;
 
+  // Progressive re-evaluation of a marked head that came over a local link
+  logic                  reeval;
+  logic                  divert;
+  logic [ PortWidth-1:0] divert_port;
+  logic [GroupWidth-1:0] divert_group;
+  logic [ PortWidth-1:0] rx_port;
+
+  if (PortIndex >= Cfg.num_terminals && PortIndex != Cfg.loop_port) begin : g_reeval
+    cj_progressive #(
+        .Cfg(Cfg)
+    ) u_progressive (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .table_i       (reeval_i),
+        .src_group_i   (rx_head_fields.src.group),
+        .dst_group_i   (rx_head_fields.dst.group),
+        .msg_class_i   (class_of_kind(rx_head_fields.kind)),
+        .minimal_port_i(rx_head_fields.lookahead),
+        .divert_o      (divert),
+        .port_o        (divert_port),
+        .far_group_o   (divert_group)
+    );
+  end else begin : g_no_reeval
+    assign divert       = 1'b0;
+    assign divert_port  = '0;
+    assign divert_group = '0;
+  end
+
+  assign reeval = rx_valid_q && rx_head_q && !head_drop && rx_head_fields.route.progressive
+      && cfg_i.port[PortIndex].role == RoleLocal && rx_head_fields.dst.group != cfg_i.group_id
+      && (rx_vc_q == '0 || rx_vc_q == VcWidth'(VcsPerClass));
+  assign rx_port = (reeval && divert) ? divert_port : rx_head_fields.lookahead;
+
   always_comb begin
     rx_info.head   = rx_head_q;
     rx_info.tail   = rx_tail_q;
     rx_info.poison = rx_poison_q;
     if (rx_head_q) begin
-      rx_info.port = rx_head_fields.lookahead;
+      rx_info.port = rx_port;
       rx_info.rank = age_rank(rx_head_fields.age);
-      rx_info.up   = rx_role == RoleGlobal;
+      rx_info.up   = (rx_role == RoleGlobal) || (reeval && divert);
     end else begin
       rx_info.port = rx_port_q[rx_vc_q];
       rx_info.rank = rx_rank_q[rx_vc_q];
@@ -168,8 +205,6 @@ module cj_input_port #(
   end
 
   assign drop_o = rx_valid_q && rx_head_q && head_drop;
-  assign rx_head_valid_o = rx_valid_q && rx_head_q && !head_drop;
-  assign rx_head_port_o = rx_head_fields.lookahead;
 
   // Packet state per VC on the receive side
   logic               link_up_q;
@@ -293,11 +328,20 @@ module cj_input_port #(
       .empty_o          (lists_empty)
   );
 
+  // A head whose route computation starts late sits out the first allocation
+  logic                 hold_valid_q;
+  logic [SlotWidth-1:0] hold_slot_q;
+  logic [   NumVcs-1:0] waiting;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_waiting
+    assign waiting[v] = hold_valid_q && !front[v].synthetic && front[v].slot == hold_slot_q;
+  end
+
   // Candidates
   logic [NumVcs-1:0] allocated_q;
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_cand
-    assign cand_o[v].valid        = front_valid[v];
+    assign cand_o[v].valid        = front_valid[v] && !waiting[v];
     assign cand_o[v].head         = front[v].info.head;
     assign cand_o[v].tail         = front[v].info.tail;
     assign cand_o[v].allocated    = allocated_q[v];
@@ -380,12 +424,52 @@ module cj_input_port #(
       .conflict_o     (conflict_o)
   );
 
-  // Route computation for the next router, kept per slot until the head leaves
+  // Route computation for the next router, kept per slot until the head leaves. A re-evaluated
+  // head waits one cycle in the hold register for its decided port, and while the hold is
+  // full every head behind it takes the same detour so that one unit serves them all.
+  route_state_t                 rx_route;
+  logic                         to_hold;
+  logic                         route_start;
+  logic         [PortWidth-1:0] hold_port_q;
+  node_id_t                     hold_dst_q;
+  route_state_t                 hold_route_q;
+
   logic                         route_valid;
   logic         [PortWidth-1:0] route_port;
   route_state_t                 route_state;
   logic                         route_drop;
-  logic         [SlotWidth-1:0] route_slot_q[2];
+  logic         [SlotWidth-1:0] route_slot_q [2];
+
+  // Only the source router's hop to a local port keeps the progressive mark
+  always_comb begin
+    rx_route = rx_head_fields.route;
+    rx_route.progressive = rx_head_fields.route.progressive
+        && cfg_i.port[PortIndex].role == RoleTerminal && rx_role == RoleLocal;
+  end
+
+  assign to_hold = keep && rx_head_q && (reeval || hold_valid_q);
+  assign route_start = hold_valid_q || (keep && rx_head_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= to_hold;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (to_hold) begin
+      hold_slot_q <= write_slot;
+      hold_port_q <= rx_port;
+      hold_dst_q  <= rx_head_fields.dst;
+      if (reeval && divert) begin
+        hold_route_q <= '{nonminimal: 1'b1, intermediate: divert_group, progressive: 1'b0};
+      end else begin
+        hold_route_q <= rx_route;
+      end
+    end
+  end
 
   cj_route_compute #(
       .Cfg(Cfg)
@@ -393,11 +477,11 @@ module cj_input_port #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .cfg_i     (cfg_i),
-      .valid_i   (keep && rx_head_q),
+      .valid_i   (route_start),
       .here_i    (1'b0),
-      .out_port_i(rx_head_fields.lookahead),
-      .dst_i     (rx_head_fields.dst),
-      .route_i   (rx_head_fields.route),
+      .out_port_i(hold_valid_q ? hold_port_q : rx_head_fields.lookahead),
+      .dst_i     (hold_valid_q ? hold_dst_q : rx_head_fields.dst),
+      .route_i   (hold_valid_q ? hold_route_q : rx_route),
       .valid_o   (route_valid),
       .port_o    (route_port),
       .route_o   (route_state),
@@ -410,18 +494,35 @@ module cj_input_port #(
     if (!rst_ni) begin
       route_started_q <= 1'b0;
     end else begin
-      route_started_q <= keep && rx_head_q;
+      route_started_q <= route_start;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (keep && rx_head_q) begin
-      route_slot_q[0] <= write_slot;
+    if (route_start) begin
+      route_slot_q[0] <= hold_valid_q ? hold_slot_q : write_slot;
     end
     if (route_started_q) begin
       route_slot_q[1] <= route_slot_q[0];
     end
   end
+
+  // Diversion events
+  logic progressive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progressive_q <= 1'b0;
+    end else if (progressive_q || (reeval && divert)) begin
+      progressive_q <= reeval && divert;
+    end
+  end
+
+  assign progressive_o   = progressive_q;
+
+  // A head in the hold register keeps its output awake in place of the receive register
+  assign rx_head_valid_o = hold_valid_q || (rx_valid_q && rx_head_q && !head_drop);
+  assign rx_head_port_o  = hold_valid_q ? hold_port_q : rx_port;
 
   cj_rf_1r1w #(
       .Depth(Depth),
@@ -589,6 +690,8 @@ module cj_input_port #(
       |-> !(route_started_q && route_slot_q[0] == granted.slot));
   a_route_agrees :
   assert property (route_valid |-> !route_drop);
+  a_held_head_waits :
+  assert property (hold_valid_q && sa_grant_i.valid |-> granted.synthetic || granted.slot != hold_slot_q);
   a_class_kept :
   assert property (keep && rx_head_q && rx_info.up |-> 32'(rx_vc_q) % VcsPerClass != VcsPerClass - 1);
 `endif

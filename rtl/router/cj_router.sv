@@ -27,7 +27,9 @@ module cj_router #(
     output logic [NumPorts-1:0] wake_event_o,
     output logic [NumPorts-1:0] conflict_event_o,
     output logic [NumPorts-1:0] drop_event_o,
-    output logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] credit_used_o
+    output logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] credit_used_o,
+    output cj_pkg::estimate_t estimate_o,
+    output logic [NumPorts-1:0] divert_event_o
 );
 
   import cj_pkg::*;
@@ -80,6 +82,22 @@ module cj_router #(
     end
   end
 
+  // Congestion estimates
+  ugal_table_t reeval_table;
+
+  cj_ugal #(
+      .Cfg(Cfg)
+  ) u_ugal (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .credit_used_i(credit_used_o),
+      .sleep_req_i  (tx_sleep_req_o),
+      .sleep_ack_i  (tx_sleep_ack_i),
+      .estimate_o   (estimate_o),
+      .table_o      (reeval_table)
+  );
+
   // Input ports
   for (genvar p = 0; p < NumPorts; p++) begin : g_input
     cj_input_port #(
@@ -103,7 +121,9 @@ module cj_router #(
         .rx_head_port_o (rx_head_port[p]),
         .drop_o         (drop_event_o[p]),
         .conflict_o     (conflict_event_o[p]),
-        .empty_o        (input_empty[p])
+        .empty_o        (input_empty[p]),
+        .reeval_i       (reeval_table),
+        .progressive_o  (divert_event_o[p])
     );
   end
 

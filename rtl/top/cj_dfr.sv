@@ -60,9 +60,11 @@ module cj_dfr #(
   logic        [NumPorts-1:0]                                  flit_out_event;
   logic        [NumPorts-1:0]                                  conflict_event;
   logic        [NumPorts-1:0]                                  drop_event;
+  logic        [NumPorts-1:0]                                  divert_event;
+  estimate_t                                                   estimate;
 
-  // The register block measures sleep from the handshake levels, and the credit counts feed no
-  // unit at this level, so these router outputs stay open.
+  // The register block measures sleep from the handshake levels, and the estimator inside the
+  // router already takes the credit counts, so these router outputs stay open.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [NumPorts-1:0]                                  router_link_ready;
   logic        [NumPorts-1:0]                                  sleep_event;
@@ -91,7 +93,9 @@ module cj_dfr #(
       .wake_event_o    (wake_event),
       .conflict_event_o(conflict_event),
       .drop_event_o    (drop_event),
-      .credit_used_o   (credit_used)
+      .credit_used_o   (credit_used),
+      .estimate_o      (estimate),
+      .divert_event_o  (divert_event)
   );
 
   // Internal links
@@ -115,6 +119,7 @@ module cj_dfr #(
   logic [NumTerms-1:0] decerr_event;
   logic [NumTerms-1:0] lifetime_drop_event;
   logic [NumTerms-1:0] ep_route_drop_event;
+  logic [NumTerms-1:0] nonminimal_event;
 
   for (genvar k = 0; k < NumTerms; k++) begin : g_endpoint
     cj_endpoint #(
@@ -140,7 +145,9 @@ module cj_dfr #(
         .event_decerr_o       (decerr_event[k]),
         .event_lifetime_drop_o(lifetime_drop_event[k]),
         .event_route_drop_o   (ep_route_drop_event[k]),
-        .drained_o            (ep_drained[k])
+        .drained_o            (ep_drained[k]),
+        .estimate_i           (estimate),
+        .event_nonminimal_o   (nonminimal_event[k])
     );
 
     assign sleep_ack[k] = 1'b0;
@@ -194,10 +201,9 @@ module cj_dfr #(
       .sleep_ack_i      (sleep_ack),
       .route_drop_i     (drop_event),
       .bellow_conflict_i(conflict_event),
-      // Neither the router nor the endpoints report UGAL decisions yet
-      .progressive_i    ('0),
+      .progressive_i    (divert_event),
       .ep_route_drop_i  (ep_route_drop_event),
-      .nonminimal_i     ('0),
+      .nonminimal_i     (nonminimal_event),
       .request_i        (request_event),
       .timeout_i        (timeout_event),
       .late_response_i  (late_event),

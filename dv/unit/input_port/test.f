@@ -1,6 +1,7 @@
 -f rtl/common.f
 rtl/router/cj_bellow_mem.sv
 rtl/router/cj_route_compute.sv
+rtl/router/cj_progressive.sv
 rtl/router/cj_slot_pool.sv
 rtl/router/cj_input_list.sv
 rtl/router/cj_input_port.sv
