@@ -23,7 +23,9 @@ module cj_endpoint #(
     output logic                event_lifetime_drop_o,
     output logic                event_route_drop_o,
     output logic                drained_o,
-    output logic                event_rsp_route_drop_o
+    output logic                event_rsp_route_drop_o,
+    input  cj_pkg::estimate_t   estimate_i,
+    output logic                event_nonminimal_o
 );
 
   import cj_pkg::*;
@@ -105,7 +107,9 @@ module cj_endpoint #(
       .rx_credit_o       (rx_credit_o),
       .route_drop_o      (event_route_drop_o),
       .idle_o            (netif_idle),
-      .rsp_route_drop_o  (event_rsp_route_drop_o)
+      .rsp_route_drop_o  (event_rsp_route_drop_o),
+      .estimate_i        (estimate_i),
+      .nonminimal_o      (event_nonminimal_o)
   );
 
   assign drained_o = initiator_drained && target_idle && netif_idle;
