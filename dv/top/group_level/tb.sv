@@ -1,0 +1,596 @@
+// One group of four cj_dfr nodes, configured over APB, with eight remote groups
+module tb;
+  import cj_pkg::*;
+  import group_pkg::*;
+
+  localparam int NumLocalLinks = NumRouters * (NumRouters - 1) / 2;
+  localparam int UsedPorts[5] = '{8, 9, 10, 23, 24};
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  longint max_cycles;
+  string scenario;
+  int bursts;
+
+  apb_req_t apb_req[NumRouters];
+  apb_resp_t apb_resp[NumRouters];
+  logic irq[NumRouters];
+  axi_req_t cl_req[NumRouters][8];
+  axi_resp_t cl_resp[NumRouters][8];
+  axi_req_t mem_req[NumRouters][8];
+  axi_resp_t mem_resp[NumRouters][8];
+  flit_t [30:8] rx_flit[NumRouters];
+  credit_t [30:8] rx_credit[NumRouters];
+  flit_t [30:8] tx_flit[NumRouters];
+  credit_t [30:8] tx_credit[NumRouters];
+  logic [30:8] sleep_req[NumRouters];
+  logic [30:8] sleep_ack[NumRouters];
+  logic [30:8] link_up[NumRouters];
+  logic [30:8] link_ready[NumRouters];
+
+  for (genvar r = 0; r < NumRouters; r++) begin : g_node
+    cj_dfr u_node (
+        .clk_i           (clk),
+        .rst_ni          (rst_n),
+        .apb_req_i       (apb_req[r]),
+        .apb_resp_o      (apb_resp[r]),
+        .irq_o           (irq[r]),
+        .cl_req_i        (cl_req[r]),
+        .cl_resp_o       (cl_resp[r]),
+        .mem_req_o       (mem_req[r]),
+        .mem_resp_i      (mem_resp[r]),
+        .link_rx_flit_i  (rx_flit[r]),
+        .link_rx_credit_o(rx_credit[r]),
+        .link_tx_flit_o  (tx_flit[r]),
+        .link_tx_credit_i(tx_credit[r]),
+        .link_sleep_req_o(sleep_req[r]),
+        .link_sleep_ack_i(sleep_ack[r]),
+        .link_up_i       (link_up[r]),
+        .link_ready_o    (link_ready[r])
+    );
+  end
+
+  group_master master[NumRouters][TermsUsed];
+  group_memory memory[NumRouters][TermsUsed];
+  group_link link[NumLocalLinks];
+  group_remote remote[NumLinks];
+  group_apb apb[NumRouters];
+  bit enabled[NumRouters];
+  longint enable_setup[NumRouters];
+  longint enable_done[NumRouters];
+  bit running;
+  int cycles_out_of_reset;
+
+  // Hop latency at transit routers
+  longint rx_seen[longint];
+  int hop_latency[$];
+  bit record_hops;
+
+  // The clock starts after the first reset edge, so that every flop sees an asynchronous reset
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic longint hop_key(int router, head_t head);
+    return (longint'(router) << 48) | (longint'(head.src) << 32) | (longint'(head.kind) << 30) |
+        (longint'(head.tag.index) << 16) | (longint'(head.tag.generation) << 8) | longint'(head.tag.incarnation);
+  endfunction
+
+  // Outputs that must stay low until the third edge after reset release
+  function automatic void check_quiet_outputs();
+    for (int r = 0; r < NumRouters; r++) begin
+      if (apb_resp[r].pready || irq[r]) fail($sformatf("router %0d: PREADY or IRQ high in reset", r));
+      for (int t = 0; t < 8; t++) begin
+        if (cl_resp[r][t].aw_ready || cl_resp[r][t].ar_ready || cl_resp[r][t].w_ready || cl_resp[r][t].b_valid ||
+            cl_resp[r][t].r_valid)
+          fail($sformatf("router %0d: initiator port %0d active in reset", r, t));
+        if (mem_req[r][t].aw_valid || mem_req[r][t].ar_valid || mem_req[r][t].w_valid)
+          fail($sformatf("router %0d: memory port %0d active in reset", r, t));
+      end
+      for (int p = 8; p <= 30; p++)
+      if (tx_flit[r][p].valid || rx_credit[r][p].valid || sleep_req[r][p] || link_ready[r][p])
+        fail($sformatf("router %0d: link port %0d active in reset", r, p));
+    end
+    pass_check();
+  endfunction
+
+  function automatic void watch_hops();
+    if (!record_hops) return;
+    for (int r = 0; r < NumRouters; r++)
+    foreach (UsedPorts[i]) begin
+      int p;
+      p = UsedPorts[i];
+      if (rx_flit[r][p].valid && rx_flit[r][p].head) rx_seen[hop_key(r, head_t'(rx_flit[r][p].data))] = now;
+      if (tx_flit[r][p].valid && tx_flit[r][p].head) begin
+        longint key;
+        key = hop_key(r, head_t'(tx_flit[r][p].data));
+        if (rx_seen.exists(key)) begin
+          hop_latency.push_back(int'(now - rx_seen[key]) + 1);
+          rx_seen.delete(key);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void step_links();
+    foreach (link[l]) begin
+      flit_t flits[2];
+      credit_t credits[2];
+      logic requests[2];
+      logic ready[2];
+      for (int e = 0; e < 2; e++) begin
+        flits[e] = tx_flit[link[l].router[e]][link[l].port[e]];
+        credits[e] = rx_credit[link[l].router[e]][link[l].port[e]];
+        requests[e] = sleep_req[link[l].router[e]][link[l].port[e]];
+        ready[e] = link_ready[link[l].router[e]][link[l].port[e]] && rst_n;
+      end
+      link[l].step(flits, credits, requests, ready);
+      for (int e = 0; e < 2; e++) begin
+        rx_flit[link[l].router[e]][link[l].port[e]] <= link[l].rx_flit[e];
+        tx_credit[link[l].router[e]][link[l].port[e]] <= link[l].tx_credit[e];
+        sleep_ack[link[l].router[e]][link[l].port[e]] <= link[l].sleep_ack[e];
+        link_up[link[l].router[e]][link[l].port[e]] <= link[l].up;
+      end
+    end
+    foreach (remote[j]) begin
+      int r, p;
+      r = remote[j].router;
+      p = remote[j].port;
+      remote[j].step(tx_flit[r][p], rx_credit[r][p], sleep_req[r][p], link_ready[r][p] && rst_n);
+      rx_flit[r][p] <= remote[j].rx_flit;
+      tx_credit[r][p] <= remote[j].tx_credit;
+      sleep_ack[r][p] <= remote[j].sleep_ack;
+      link_up[r][p] <= remote[j].up;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    now = cycle;
+    if (running) begin
+      if (!rst_n) cycles_out_of_reset = 0;
+      else cycles_out_of_reset++;
+      if (!rst_n || cycles_out_of_reset <= 2) check_quiet_outputs();
+      watch_hops();
+
+      // Cluster side
+      for (int r = 0; r < NumRouters; r++)
+      for (int t = 0; t < TermsUsed; t++) begin
+        if (!enabled[r] && ((master[r][t].req.aw_valid && cl_resp[r][t].aw_ready) ||
+                            (master[r][t].req.ar_valid && cl_resp[r][t].ar_ready)))
+          fail($sformatf("router %0d: initiator port %0d took a request while ENABLE is 0 (CTRL write setup edge %0d, completion edge %0d, handshake edge %0d)",
+                         r, t, enable_setup[r], enable_done[r], now));
+        master[r][t].step(cl_resp[r][t]);
+        cl_req[r][t] <= master[r][t].req;
+        memory[r][t].step(mem_req[r][t]);
+        mem_resp[r][t] <= memory[r][t].rsp;
+      end
+
+      step_links();
+
+      // Configuration
+      for (int r = 0; r < NumRouters; r++) begin
+        if (apb[r].req.psel && !apb[r].req.penable && apb[r].req.pwrite && apb[r].req.paddr == 12'h000)
+          enable_setup[r] = now;
+        apb[r].step(apb_resp[r]);
+        apb_req[r] <= apb[r].req;
+        if (apb[r].finished != null && apb[r].finished.write && apb[r].finished.addr == 12'h000 &&
+            !apb[r].finished.error)
+        begin
+          enabled[r] = apb[r].finished.data[0];
+          enable_done[r] = now;
+        end
+      end
+    end
+    cycle++;
+    if (cycle > max_cycles) begin
+      fail($sformatf("watchdog: %0d cycles", cycle));
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  // Reset of the whole group, clusters and links included
+  task automatic reset_group(int hold);
+    ep_ref_pkg::ep_burst lost[$];
+    @(negedge clk);
+    lost = {};
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].lost_bursts(lost);
+    memref.on_reset(lost);
+    remote_expect.forget_all();
+    rst_n = 1'b0;
+    for (int r = 0; r < NumRouters; r++) begin
+      for (int t = 0; t < TermsUsed; t++) begin
+        master[r][t].reset();
+        memory[r][t].reset();
+      end
+      apb[r].reset();
+      enabled[r] = 0;
+      incarnation[r] = (incarnation[r] + 1) % 256;
+    end
+    foreach (link[l]) link[l].reset();
+    foreach (remote[j]) remote[j].reset();
+    remote_hold = 1;
+    repeat (hold) @(negedge clk);
+  endtask
+
+  task automatic release_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_apb();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int r = 0; r < NumRouters; r++) if (!apb[r].idle()) busy = 1;
+    end while (busy);
+  endtask
+
+  function automatic logic [31:0] port_cfg(int router, int port);
+    if (port < TermsUsed) return 32'h1;
+    if (port >= FirstLocal && port < FirstLocal + NumRouters - 1) begin
+      int far;
+      far = port - FirstLocal;
+      if (far >= router) far++;
+      return 32'h2 | (32'(far) << 8);
+    end
+    if (port == FirstGlobal || port == FirstGlobal + 1) return 32'h3 | (32'(link_of(router, port)) << 8);
+    if (port == 31) return 32'h4;
+    return 32'h0;
+  endfunction
+
+  function automatic logic [31:0] localport_word(int router);
+    logic [31:0] word;
+    word = '0;
+    for (int b = 0; b < NumRouters; b++) if (b != router) word[8*b+:5] = 5'(local_port(router, b));
+    return word;
+  endfunction
+
+  // Routing state over APB, then ENABLE
+  task automatic configure(bit enable);
+    for (int r = 0; r < NumRouters; r++) begin
+      void'(apb[r].push(1, 12'h008, 32'(own_group) | (32'(r) << 8), 0));
+      void'(apb[r].push(1, 12'h00C, NumGroups, 0));
+      void'(apb[r].push(1, 12'h010, NumRouters, 0));
+      void'(apb[r].push(1, 12'h014, incarnation[r], 0));
+      for (int p = 0; p < 32; p++) void'(apb[r].push(1, 12'h080 + 12'(4 * p), port_cfg(r, p), 0));
+      for (int a = 0; a < NumRouters; a++) void'(apb[r].push(1, 12'h100 + 12'(16 * a), localport_word(a), 0));
+      for (int j = 0; j < NumLinks; j++)
+      void'(apb[r].push(1, 12'h200 + 12'(4 * j), 32'(owner_port(j)) | (32'(owner_router(j)) << 8), 0));
+    end
+    wait_apb();
+    check_config();
+    if (enable) set_enable(1);
+
+    // Remote groups send nothing before this point, because a flit reaching a port that has no role yet is dropped
+    remote_hold = 0;
+  endtask
+
+  task automatic set_enable(bit value);
+    for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, 12'h000, 32'(value), 0));
+    wait_apb();
+  endtask
+
+  task automatic read_expect(int r, logic [11:0] addr, logic [31:0] expected, string what);
+    group_apb_op op;
+    op = apb[r].push(0, addr, 0, 0);
+    wait_apb();
+    if (op.read_data !== expected) fail($sformatf("router %0d: %s at %h reads %h, expected %h", r, what, addr,
+                                                  op.read_data, expected));
+    else pass_check();
+  endtask
+
+  task automatic check_config();
+    for (int r = 0; r < NumRouters; r++) begin
+      read_expect(r, 12'h008, 32'(own_group) | (32'(r) << 8), "IDS");
+      read_expect(r, 12'h014, incarnation[r], "INCARNATION");
+      read_expect(r, 12'h080 + 12'(4 * 23), port_cfg(r, 23), "PORT_CFG");
+      read_expect(r, 12'h100 + 12'(16 * r), localport_word(r), "LOCALPORT");
+      read_expect(r, 12'h204, 32'(owner_port(1)) | (32'(owner_router(1)) << 8), "OWNER");
+      read_expect(r, 12'h200, 32'(owner_port(0)) | (32'(owner_router(0)) << 8), "OWNER");
+      read_expect(r, 12'h00C, NumGroups, "GROUP_COUNT");
+      read_expect(r, 12'h010, NumRouters, "ROUTER_COUNT");
+      read_expect(r, 12'h080 + 12'(4 * 9), port_cfg(r, 9), "PORT_CFG");
+      read_expect(r, 12'h100, localport_word(0), "LOCALPORT");
+    end
+  endtask
+
+  function automatic bit traffic_idle();
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) if (!master[r][t].idle()) return 0;
+    foreach (remote[j]) if (remote[j].source_left > 0 || remote[j].source_outstanding > 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_traffic();
+    while (!traffic_idle()) @(posedge clk);
+  endtask
+
+  // Drained node, no drops, every remote request seen once
+  task automatic final_checks();
+    repeat (600) @(posedge clk);
+    for (int r = 0; r < NumRouters; r++) begin
+      read_expect(r, 12'h004, 32'h0000FF03, "STATUS");
+      read_expect(r, 12'h40C, 0, "ROUTE_DROPS");
+    end
+    if (remote_expect.waiting.size() != 0)
+      fail($sformatf("%0d request lines for remote groups never arrived (first line %h)",
+                     remote_expect.waiting.size(), remote_expect.waiting[0].line));
+    else if (remote_expect.expected > 0) pass_check();
+  endtask
+
+  function automatic void set_masters(int weight[5], int count);
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].weight = weight;
+      master[r][t].bursts_left = count;
+    end
+  endfunction
+
+  function automatic int outstanding_flits();
+    int total;
+    total = 0;
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++)
+    for (int id = 0; id < 256; id++) begin
+      foreach (master[r][t].read_out[id][i]) total += 4 * master[r][t].read_out[id][i].lines.size();
+      foreach (master[r][t].write_out[id][i]) total += 4 * master[r][t].write_out[id][i].lines.size();
+    end
+    return total;
+  endfunction
+
+  // Scenarios
+  task automatic run_local();
+    set_masters('{1, 0, 0, 0, 0}, bursts);
+    wait_traffic();
+  endtask
+
+  task automatic run_remote();
+    int link, far;
+
+    // One read alone, through a transit router and back
+    link = 2;
+    far = far_group(own_group, link);
+    master[0][0].fixed_group = far;
+    master[0][0].weight = '{0, 1, 0, 0, 0};
+    master[0][0].write_percent = 0;
+    master[0][0].bursts_left = 1;
+    master[0][0].max_len = 1;
+    master[0][0].full_lines = 1;
+    record_hops = 1;
+    wait_traffic();
+    repeat (50) @(posedge clk);
+    record_hops = 0;
+    foreach (hop_latency[i]) begin
+      $display("zero-load hop latency at transit router %0d: %0d cycles (receive pins to transmit pins)",
+               owner_router(link), hop_latency[i]);
+      if (hop_latency[i] != 8) fail($sformatf("zero-load hop took %0d cycles, specified 8", hop_latency[i]));
+      else pass_check();
+    end
+    if (hop_latency.size() != 2) fail($sformatf("%0d transit hops measured, expected 2", hop_latency.size()));
+    master[0][0].fixed_group = -1;
+    master[0][0].write_percent = 50;
+    master[0][0].max_len = 7;
+    master[0][0].full_lines = 0;
+
+    // Links may sleep from here on
+    for (int r = 0; r < NumRouters; r++) begin
+      void'(apb[r].push(1, 12'h028, 16, 0));
+      void'(apb[r].push(1, 12'h024, 24, 0));
+    end
+    wait_apb();
+
+    // Mixed traffic, mostly remote, some errors
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].error_percent = 5;
+    set_masters('{1, 3, 0, 0, 1}, bursts);
+    wait_traffic();
+  endtask
+
+  task automatic run_loopback();
+    int peak;
+    peak = 0;
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].full_lines = 1;
+      master[r][t].max_len = 15;
+      master[r][t].max_outstanding = 40;
+      master[r][t].valid_percent = 100;
+    end
+    set_masters('{0, 0, 1, 0, 0}, bursts);
+    while (!traffic_idle()) begin
+      int flits;
+      repeat (20) @(posedge clk);
+      flits = outstanding_flits();
+      if (flits > peak) peak = flits;
+    end
+    $display("loopback: peak of %0d flits outstanding over the group", peak);
+    if (peak <= 64 * NumRouters) fail($sformatf("loopback load reached only %0d flits", peak));
+  endtask
+
+  task automatic run_hot_cluster();
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].hot_router = 1;
+      master[r][t].hot_term = 0;
+      master[r][t].write_percent = 60;
+    end
+    foreach (remote[j]) begin
+      remote[j].source_router = 1;
+      remote[j].source_term = 0;
+      remote[j].source_left = bursts;
+    end
+    set_masters('{0, 0, 0, 1, 0}, bursts);
+    wait_traffic();
+    foreach (remote[j])
+    if (remote[j].source_done != bursts)
+      fail($sformatf("remote group %0d: %0d of %0d requests answered", remote[j].group, remote[j].source_done,
+                     bursts));
+  endtask
+
+  task automatic run_apb();
+    group_apb_op write, status, first;
+    logic [31:0] garbage;
+
+    // Routing state is refused while ENABLE is 1
+    set_masters('{1, 1, 0, 0, 0}, bursts);
+    repeat (300) @(posedge clk);
+    garbage = 32'h0000_0A05;
+    for (int r = 0; r < NumRouters; r++) begin
+      void'(apb[r].push(1, 12'h008, garbage, 1));
+      void'(apb[r].push(1, 12'h00C, 5, 1));
+      void'(apb[r].push(1, 12'h080 + 12'(4 * 9), 0, 1));
+      void'(apb[r].push(1, 12'h200, 32'h0000_031E, 1));
+      void'(apb[r].push(1, 12'h01C, 32'h11, 0));
+      void'(apb[r].push(0, 12'h044, 0, 1));
+    end
+    wait_apb();
+    check_config();
+    for (int r = 0; r < NumRouters; r++) read_expect(r, 12'h01C, 32'h11, "UGAL_THRESHOLD");
+
+    // With ENABLE 0 and traffic in flight, a STATUS read after the write tells whether the node was drained
+    set_enable(0);
+    for (int r = 0; r < NumRouters; r++) begin
+      write = apb[r].push(1, 12'h100, 32'h1F1F1F1F, -1);
+      status = apb[r].push(0, 12'h004, 0, 0);
+      wait_apb();
+      if (status.read_data[0] == 0 && !write.error)
+        fail($sformatf("router %0d: LOCALPORT write taken while not drained", r));
+      else if (status.read_data[0] == 0) pass_check();
+      else $display("router %0d: drained before the LOCALPORT write, PSLVERR not checked", r);
+      if (!write.error) begin
+        void'(apb[r].push(1, 12'h100, localport_word(0), 0));
+        wait_apb();
+      end
+    end
+    check_config();
+    set_enable(1);
+    wait_traffic();
+
+    // AXI and APB accesses in the first cycle after reset
+    reset_group(8);
+    master[0][0].weight = '{1, 0, 0, 0, 0};
+    master[0][0].valid_percent = 100;
+    master[0][0].bursts_left = 2;
+    first = apb[0].push(1, 12'h014, incarnation[0], 0);
+    release_reset();
+    wait_apb();
+    if (!first.done) fail("APB write in the first cycle after reset did not complete");
+    repeat (20) @(posedge clk);
+    if (master[0][0].in_flight != 0) fail("initiator port took a request before ENABLE");
+    configure(1);
+    wait_traffic();
+    set_masters('{1, 1, 0, 0, 0}, bursts / 2);
+    wait_traffic();
+  endtask
+
+  task automatic run_reset();
+    int late;
+    foreach (link[l]) begin
+      link[l].cable_delay = 200;
+      link[l].credit_delay = 200;
+    end
+    foreach (remote[j]) remote[j].latency_max = 400;
+    for (int round = 0; round < 2; round++) begin
+      set_masters('{1, 2, 0, 0, 0}, bursts);
+      repeat (pick(1500, 3000)) @(posedge clk);
+      reset_group(10);
+      release_reset();
+      configure(1);
+    end
+    set_masters('{1, 2, 0, 0, 0}, bursts);
+    wait_traffic();
+    repeat (2000) @(posedge clk);
+    late = 0;
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      group_apb_op op;
+      op = apb[r].push(0, 12'h508 + 12'(32 * t), 0, 0);
+      wait_apb();
+      late += int'(op.read_data);
+    end
+    begin
+      int stale;
+      stale = 0;
+      foreach (remote[j]) stale += remote[j].stale_heads;
+      $display("reset: %0d stale responses sent after the last reset, %0d counted late", stale, late);
+      if (late != stale) fail($sformatf("LATE_RESPONSES total %0d, expected %0d", late, stale));
+      else pass_check();
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    running = 0;
+    record_hops = 0;
+    cycle = 0;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "local";
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 100;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    store = new();
+    memref = new();
+    remote_expect = new();
+    for (int r = 0; r < NumRouters; r++) begin
+      incarnation[r] = 16 * r;
+      apb[r] = new(r);
+      apb_req[r] = '0;
+      for (int t = 0; t < 8; t++) begin
+        cl_req[r][t] = '0;
+        mem_resp[r][t] = '0;
+      end
+      for (int t = 0; t < TermsUsed; t++) begin
+        master[r][t] = new(r, t);
+        memory[r][t] = new(r, t);
+      end
+      rx_flit[r] = '0;
+      tx_credit[r] = '0;
+      sleep_ack[r] = '0;
+      link_up[r] = '0;
+    end
+    begin
+      int l;
+      l = 0;
+      for (int a = 0; a < NumRouters; a++)
+      for (int b = a + 1; b < NumRouters; b++) begin
+        link[l] = new(a, local_port(a, b), b, local_port(b, a));
+        l++;
+      end
+    end
+    for (int j = 0; j < NumLinks; j++) remote[j] = new(j);
+
+    running = 1;
+    reset_group(5);
+    release_reset();
+    configure(1);
+
+    case (scenario)
+      "local": run_local();
+      "remote": run_remote();
+      "loopback": run_loopback();
+      "hot": run_hot_cluster();
+      "apb": run_apb();
+      "reset": run_reset();
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    final_checks();
+
+    begin
+      int done, beats;
+      done = 0;
+      beats = 0;
+      for (int r = 0; r < NumRouters; r++)
+      for (int t = 0; t < TermsUsed; t++) begin
+        done += master[r][t].bursts_done;
+        beats += master[r][t].beats_checked;
+      end
+      $display("scenario %s: %0d bursts, %0d read beats, %0d remote lines, %0d checks, %0d errors, %0d cycles",
+               scenario, done, beats, remote_expect.received, check_count, error_count, cycle);
+      if (error_count == 0 && check_count > 0 && done > 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

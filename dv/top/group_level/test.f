@@ -1,0 +1,5 @@
+-f rtl/cj_dfr.f
+dv/common/cj_link_pkg.sv
+dv/endpoint/ep_ref_pkg.sv
+dv/top/group_pkg.sv
+dv/top/group_level/tb.sv

@@ -1,0 +1,1470 @@
+// Models and checkers of the four-router group test
+package group_pkg;
+  import cj_pkg::*;
+  import cj_link_pkg::credit_allows;
+  import ep_ref_pkg::ep_burst;
+  import ep_ref_pkg::ep_line;
+  import ep_ref_pkg::init_byte;
+  import ep_ref_pkg::region_resp;
+  import ep_ref_pkg::worse;
+
+  localparam int NumGroups = 9;
+  localparam int NumRouters = 4;
+  localparam int TermsUsed = 2;
+  localparam int NumMasters = NumRouters * TermsUsed;
+  localparam int NumLinks = NumGroups - 1;
+  localparam int FirstLocal = 8;
+  localparam int FirstGlobal = 23;
+  localparam int LocalDepth = 64;
+  localparam int GlobalDepth = 512;
+  localparam int NumVcs = 6;
+
+  int own_group = 3;
+  longint now;
+  int error_count;
+  int check_count;
+
+  function automatic void fail(string message);
+    error_count++;
+    if (error_count <= 40) $display("ERROR [cycle %0d] %s", now, message);
+  endfunction
+
+  function automatic void pass_check();
+    check_count++;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // Wiring of every group
+  function automatic int local_port(int from, int to);
+    return FirstLocal + ((to < from) ? to : to - 1);
+  endfunction
+
+  function automatic int owner_router(int link);
+    return link / 2;
+  endfunction
+
+  function automatic int owner_port(int link);
+    return FirstGlobal + link % 2;
+  endfunction
+
+  function automatic int link_of(int router, int port);
+    return 2 * router + port - FirstGlobal;
+  endfunction
+
+  function automatic int far_group(int group, int link);
+    return (group + link + 1) % NumGroups;
+  endfunction
+
+  function automatic int link_toward(int group, int target);
+    return (target - group - 1 + 2 * NumGroups) % NumGroups;
+  endfunction
+
+  // Minimal output port at router (group, router) for a packet to dst
+  function automatic int port_at(int group, int router, node_id_t dst);
+    int link;
+    if (int'(dst.group) == group) begin
+      if (int'(dst.router) == router) return (dst.term == LoopTerm) ? 31 : int'(dst.term);
+      return local_port(router, int'(dst.router));
+    end
+    link = link_toward(group, int'(dst.group));
+    if (owner_router(link) == router) return owner_port(link);
+    return local_port(router, owner_router(link));
+  endfunction
+
+  function automatic node_id_t make_node(int group, int router, int term);
+    node_id_t node;
+    node.group  = GroupWidth'(group);
+    node.router = RouterWidth'(router);
+    node.term   = TermWidth'(term);
+    return node;
+  endfunction
+
+  // Every memory of the network has its own index, so its untouched content differs
+  function automatic int memory_index(node_id_t node);
+    return int'(node.group) * 128 + int'(node.router) * 8 + int'(node.term);
+  endfunction
+
+  function automatic string node_name(node_id_t node);
+    return $sformatf("(%0d,%0d,%0d)", node.group, node.router, node.term);
+  endfunction
+
+  // Memory content of every cluster, local and remote
+  class group_store;
+    logic [7:0] content[int][longint];
+
+    function logic [7:0] read_byte(int memory, logic [31:0] offset);
+      if (content.exists(memory) && content[memory].exists(longint'(offset))) return content[memory][longint'(offset)];
+      return init_byte(memory, offset);
+    endfunction
+
+    function void write_byte(int memory, logic [31:0] offset, logic [7:0] value);
+      content[memory][longint'(offset)] = value;
+    endfunction
+  endclass
+
+  class group_line_state;
+    logic [7:0] values[64][$];
+    ep_line pending[$];
+  endclass
+
+  // Values each byte may hold, following the ordering rules of the initiator ports
+  class group_memref;
+    group_line_state lines[longint];
+    ep_burst reads[$];
+
+    static function longint key_of(int memory, logic [LineAddrWidth-1:0] line);
+      return (longint'(memory) << 26) | longint'(line[25:0]);
+    endfunction
+
+    static function void add_value(ref logic [7:0] set[$], input logic [7:0] value);
+      foreach (set[i]) if (set[i] == value) return;
+      set.push_back(value);
+    endfunction
+
+    function group_line_state state(int memory, logic [LineAddrWidth-1:0] line);
+      longint key;
+      key = key_of(memory, line);
+      if (!lines.exists(key)) begin
+        group_line_state fresh;
+        fresh = new();
+        for (int b = 0; b < 64; b++) fresh.values[b].push_back(init_byte(memory, {line[25:0], 6'(b)}));
+        lines[key] = fresh;
+      end
+      return lines[key];
+    endfunction
+
+    function void on_read_issue(ep_burst burst);
+      if (burst.decerr) return;
+      foreach (burst.lines[l]) begin
+        group_line_state s;
+        ep_line request;
+        request = burst.lines[l];
+        s = state(burst.target, request.line);
+        for (int b = 0; b < 64; b++) begin
+          request.allowed[b] = s.values[b];
+          foreach (s.pending[p]) if (s.pending[p].mask[b]) add_value(request.allowed[b], s.pending[p].data[b]);
+        end
+      end
+      reads.push_back(burst);
+    endfunction
+
+    function void on_read_done(ep_burst burst);
+      foreach (reads[i])
+      if (reads[i] == burst) begin
+        reads.delete(i);
+        break;
+      end
+    endfunction
+
+    function void on_write_issue(ep_burst burst);
+      if (burst.decerr) return;
+      foreach (burst.lines[l]) begin
+        ep_line request;
+        group_line_state s;
+        request = burst.lines[l];
+        s = state(burst.target, request.line);
+        foreach (s.pending[p]) begin
+          ep_line other;
+          other = s.pending[p];
+          if (other.burst.master != burst.master || other.burst.ax.id != burst.ax.id) begin
+            other.raced |= other.mask & request.mask;
+            request.raced |= other.mask & request.mask;
+          end
+        end
+        s.pending.push_back(request);
+        foreach (reads[r]) begin
+          if (reads[r].target != burst.target) continue;
+          foreach (reads[r].lines[k]) begin
+            if (reads[r].lines[k].line != request.line) continue;
+            for (int b = 0; b < 64; b++)
+            if (request.mask[b]) add_value(reads[r].lines[k].allowed[b], request.data[b]);
+          end
+        end
+      end
+    endfunction
+
+    // A line settles to its value only when it landed and no other ID raced it
+    function void on_write_done(ep_burst burst);
+      if (burst.decerr) return;
+      foreach (burst.lines[l]) begin
+        ep_line request;
+        group_line_state s;
+        bit landed;
+        request = burst.lines[l];
+        landed = request.memory_resp(1) == RespOkay;
+        s = state(burst.target, request.line);
+        foreach (s.pending[p])
+        if (s.pending[p] == request) begin
+          s.pending.delete(p);
+          break;
+        end
+        if (!landed) continue;
+        for (int b = 0; b < 64; b++) begin
+          if (!request.mask[b]) continue;
+          if (!request.raced[b]) begin
+            s.values[b].delete();
+            s.values[b].push_back(request.data[b]);
+          end else add_value(s.values[b], request.data[b]);
+        end
+      end
+    endfunction
+
+    // Writes lost in a reset may or may not have landed
+    function void on_reset(ep_burst lost[$]);
+      foreach (lost[i]) begin
+        if (!lost[i].write || lost[i].decerr) continue;
+        foreach (lost[i].lines[l]) begin
+          ep_line request;
+          group_line_state s;
+          request = lost[i].lines[l];
+          s = state(lost[i].target, request.line);
+          foreach (s.pending[p])
+          if (s.pending[p] == request) begin
+            s.pending.delete(p);
+            break;
+          end
+          for (int b = 0; b < 64; b++) if (request.mask[b]) add_value(s.values[b], request.data[b]);
+        end
+      end
+      reads.delete();
+    endfunction
+  endclass
+
+  // Request lines expected at the remote groups, matched by content
+  class group_remote_expect;
+    ep_line waiting[$];
+    int received;
+    int expected;
+
+    function void add(ep_burst burst);
+      foreach (burst.lines[l]) waiting.push_back(burst.lines[l]);
+      expected += burst.lines.size();
+    endfunction
+
+    function ep_line take(node_id_t src, node_id_t dst, bit write, logic [LineAddrWidth-1:0] line,
+                          logic [MaskWidth-1:0] mask, logic [7:0] data[64]);
+      foreach (waiting[i]) begin
+        ep_line request;
+        bit same;
+        request = waiting[i];
+        if (request.burst.master != int'(src.router) * TermsUsed + int'(src.term)) continue;
+        if (request.burst.write != write || request.line != line) continue;
+        if (request.line[41:26] != dst) continue;
+        if (write) begin
+          if (request.mask != mask) continue;
+          same = 1;
+          for (int b = 0; b < 64; b++) if (mask[b] && request.data[b] !== data[b]) same = 0;
+          if (!same) continue;
+        end
+        waiting.delete(i);
+        received++;
+        return request;
+      end
+      return null;
+    endfunction
+
+    function void forget_all();
+      waiting.delete();
+      expected = received;
+    endfunction
+  endclass
+
+  group_store store;
+  group_memref memref;
+  group_remote_expect remote_expect;
+  int incarnation[NumRouters];
+  int path_vc[longint];
+  bit remote_hold;
+
+  // VC of every packet along its path, keyed by source, kind and tag
+  function automatic void check_path(head_t head, int vc, string where);
+    longint key;
+    key = (longint'(head.src) << 40) | (longint'(head.dst) << 24) | (longint'(head.kind) << 22) |
+        longint'(head.tag[21:0]);
+    if (path_vc.exists(key) && vc < path_vc[key])
+      fail($sformatf("%s: VC fell from %0d to %0d for kind %0d from %s", where, path_vc[key], vc, head.kind,
+                     node_name(head.src)));
+    else pass_check();
+    path_vc[key] = vc;
+  endfunction
+
+  // Flit order, VC and lookahead of every packet on a link
+  class group_link_checker;
+    string name;
+    bit to_global;
+    bit from_global;
+    int next_group;
+    int next_router;
+    int remaining[NumVcs];
+    int length[NumVcs];
+    int flits;
+    int heads;
+
+    function new(string name, bit to_global, bit from_global, int next_group, int next_router);
+      this.name = name;
+      this.to_global = to_global;
+      this.from_global = from_global;
+      this.next_group = next_group;
+      this.next_router = next_router;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int v = 0; v < NumVcs; v++) remaining[v] = 0;
+    endfunction
+
+    function void observe(flit_t flit);
+      int vc;
+      vc = int'(flit.vc);
+      flits++;
+      if (vc >= NumVcs) begin
+        fail($sformatf("%s: flit on VC %0d", name, vc));
+        return;
+      end
+      if (flit.head) begin
+        head_t head;
+        int hops, expected_vc, expected_port;
+        head = head_t'(flit.data);
+        heads++;
+        if (remaining[vc] != 0) fail($sformatf("%s: head on VC %0d inside a packet", name, vc));
+        length[vc] = int'(head.length);
+        remaining[vc] = int'(head.length);
+        hops = (to_global || from_global || int'(head.src.group) != own_group) ? 1 : 0;
+        expected_vc = 3 * int'(head.kind[1]) + hops;
+        if (vc != expected_vc)
+          fail($sformatf("%s: %s kind %0d from %s to %s on VC %0d, expected %0d", name, "head", head.kind,
+                         node_name(head.src), node_name(head.dst), vc, expected_vc));
+        else pass_check();
+        check_path(head, vc, name);
+        expected_port = port_at(next_group, next_router, head.dst);
+        if (int'(head.lookahead) != expected_port)
+          fail($sformatf("%s: head to %s has lookahead %0d, expected %0d", name, node_name(head.dst),
+                         head.lookahead, expected_port));
+        if (head.stamp != 0) fail($sformatf("%s: head with stamp %h on the link", name, head.stamp));
+        if ((head.kind == KindReadResp) ? head.length != 3 : (head.kind == KindWriteReq) ? head.length < 2 :
+            head.length != 1)
+          fail($sformatf("%s: kind %0d with length %0d", name, head.kind, head.length));
+      end else if (remaining[vc] == 0) begin
+        fail($sformatf("%s: body flit on VC %0d without a head", name, vc));
+        return;
+      end
+      remaining[vc]--;
+      if (flit.tail != (remaining[vc] == 0) && !flit.poison)
+        fail($sformatf("%s: tail %0b with %0d flits left on VC %0d", name, flit.tail, remaining[vc], vc));
+      if (flit.poison) remaining[vc] = 0;
+    endfunction
+  endclass
+
+  // Router-to-router link and the link layer at both ends
+  class group_link;
+    string name;
+    int router[2];
+    int port[2];
+    int cable_delay;
+    int credit_delay;
+    int wake_max;
+    bit up;
+    flit_t rx_flit[2];
+    credit_t tx_credit[2];
+    logic sleep_ack[2];
+    longint flit_due[2][$];
+    flit_t flit_wire[2][$];
+    longint credit_due[2][$];
+    int credit_vc[2][$];
+    int used[2][NumVcs];
+    int cap[2];
+    longint ack_due[2];
+    bit ack_armed[2];
+    bit wake_armed[2];
+    group_link_checker watcher[2];
+    longint rx_time[2];
+
+    function new(int router_a, int port_a, int router_b, int port_b);
+      router = '{router_a, router_b};
+      port = '{port_a, port_b};
+      name = $sformatf("link %0d.%0d-%0d.%0d", router_a, port_a, router_b, port_b);
+      cable_delay = 1;
+      credit_delay = 1;
+      wake_max = 16;
+      cap = '{43, 43};
+      watcher[0] = new($sformatf("link %0d.%0d->%0d", router_a, port_a, router_b), 0, 0, own_group, router_b);
+      watcher[1] = new($sformatf("link %0d.%0d->%0d", router_b, port_b, router_a), 0, 0, own_group, router_a);
+      reset();
+    endfunction
+
+    function void reset();
+      up = 0;
+      for (int e = 0; e < 2; e++) begin
+        rx_flit[e] = '0;
+        tx_credit[e] = '0;
+        sleep_ack[e] = 0;
+        flit_due[e].delete();
+        flit_wire[e].delete();
+        credit_due[e].delete();
+        credit_vc[e].delete();
+        ack_armed[e] = 0;
+        wake_armed[e] = 0;
+        for (int v = 0; v < NumVcs; v++) used[e][v] = 0;
+        watcher[e].reset();
+      end
+    endfunction
+
+    function bit flushed();
+      return flit_due[0].size() == 0 && flit_due[1].size() == 0 && credit_due[0].size() == 0 &&
+          credit_due[1].size() == 0;
+    endfunction
+
+    // Pins of both ends as sampled at this edge
+    function void step(flit_t tx_flit[2], credit_t rx_credit[2], logic sleep_req[2], logic ready[2]);
+      int pool_cap[2];
+      int occupancy[cj_link_pkg::MaxVcs];
+      pool_cap = cap;
+      for (int e = 0; e < 2; e++) begin
+        int other;
+        other = 1 - e;
+
+        // Transmit side of end e
+        if (tx_flit[e].valid) begin
+          if (!up) fail($sformatf("%s: end %0d sent a flit while link down", name, e));
+          if (sleep_req[e] || sleep_ack[e])
+            fail($sformatf("%s: end %0d sent with sleep request %0b acknowledge %0b", name, e, sleep_req[e],
+                           sleep_ack[e]));
+          for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? used[e][v] : 0;
+          if (!credit_allows(occupancy, NumVcs, LocalDepth, pool_cap, int'(tx_flit[e].vc)))
+            fail($sformatf("%s: end %0d sent on VC %0d without credit (%p)", name, e, tx_flit[e].vc, used[e]));
+          used[e][tx_flit[e].vc]++;
+          watcher[e].observe(tx_flit[e]);
+          flit_due[e].push_back(now + cable_delay);
+          flit_wire[e].push_back(tx_flit[e]);
+        end
+
+        // Credit from end e for flits it received
+        if (rx_credit[e].valid) begin
+          if (!up) fail($sformatf("%s: end %0d returned a credit while link down", name, e));
+          credit_due[other].push_back(now + credit_delay);
+          credit_vc[other].push_back(int'(rx_credit[e].vc));
+        end
+      end
+
+      // Lanes
+      for (int e = 0; e < 2; e++) begin
+        int other;
+        other = 1 - e;
+        rx_flit[other] = '0;
+        if (flit_due[e].size() > 0 && flit_due[e][0] <= now) begin
+          void'(flit_due[e].pop_front());
+          rx_flit[other] = flit_wire[e].pop_front();
+        end
+        tx_credit[e] = '0;
+        if (credit_due[e].size() > 0 && credit_due[e][0] <= now) begin
+          int vc;
+          void'(credit_due[e].pop_front());
+          vc = credit_vc[e].pop_front();
+          tx_credit[e] = '{valid: 1'b1, vc: VcWidth'(vc)};
+          used[e][vc]--;
+          if (used[e][vc] < 0) fail($sformatf("%s: end %0d got a credit on VC %0d it did not spend", name, e, vc));
+        end
+      end
+
+      // Sleep acknowledge within the wake bound
+      for (int e = 0; e < 2; e++) begin
+        if (!up) begin
+          sleep_ack[e] = 0;
+          ack_armed[e] = 0;
+          wake_armed[e] = 0;
+        end else if (!sleep_ack[e]) begin
+          if (!sleep_req[e]) ack_armed[e] = 0;
+          else if (!ack_armed[e]) begin
+            ack_armed[e] = 1;
+            ack_due[e] = now + pick(1, 4);
+          end else if (now >= ack_due[e]) begin
+            sleep_ack[e] = 1;
+            ack_armed[e] = 0;
+          end
+        end else if (!sleep_req[e]) begin
+          if (!wake_armed[e]) begin
+            wake_armed[e] = 1;
+            ack_due[e] = now + pick(0, wake_max - 2);
+          end
+          if (now >= ack_due[e]) begin
+            sleep_ack[e] = 0;
+            wake_armed[e] = 0;
+          end
+        end
+      end
+
+      if (!up && ready[0] && ready[1] && flushed()) up = 1;
+    endfunction
+  endclass
+
+  // Remote group behind one global link, answering requests as its endpoints would
+  class group_remote;
+    int link;
+    int group;
+    int router;
+    int port;
+    int far_router;
+    bit up;
+    int latency_max;
+    flit_t rx_flit;
+    credit_t tx_credit;
+    logic sleep_ack;
+    int used[NumVcs];
+    int cap[2];
+    int credits_owed[$];
+    flit_t assembly[NumVcs][$];
+    flit_t out_queue[$];
+    longint out_due[$];
+    group_link_checker checker_out;
+    group_link_checker checker_in;
+    int requests;
+    int responses;
+    longint ack_due;
+    bit ack_armed;
+    bit wake_armed;
+    int out_used[NumVcs];
+    int stale_heads;
+
+    // Requests sourced by this group toward one cluster of ours
+    int source_left;
+    int source_router;
+    int source_term;
+    int source_outstanding;
+    int source_done;
+    int source_lines;
+    head_t source_head[int];
+    logic [7:0] source_data[int][64];
+    logic [MaskWidth-1:0] source_mask[int];
+    bit line_busy[int];
+    logic [7:0] shadow[int][64];
+    int next_tag;
+
+    function new(int link);
+      this.link = link;
+      group = far_group(own_group, link);
+      router = owner_router(link);
+      port = owner_port(link);
+      far_router = owner_router(NumLinks - 1 - link);
+      latency_max = 40;
+      cap = '{379, 379};
+      source_left = 0;
+      source_lines = 32;
+      next_tag = 0;
+      checker_out = new($sformatf("global %0d.%0d->group %0d", router, port, group), 1, 0, group, far_router);
+      checker_in = new($sformatf("group %0d->global %0d.%0d", group, router, port), 0, 1, own_group, router);
+      reset();
+    endfunction
+
+    function void reset();
+      up = 0;
+      rx_flit = '0;
+      tx_credit = '0;
+      sleep_ack = 0;
+      ack_armed = 0;
+      wake_armed = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        used[v] = 0;
+        assembly[v].delete();
+      end
+      credits_owed.delete();
+      out_queue.delete();
+      out_due.delete();
+      checker_out.reset();
+      checker_in.reset();
+      for (int v = 0; v < NumVcs; v++) out_used[v] = 0;
+      source_head.delete();
+      source_data.delete();
+      source_mask.delete();
+      line_busy.delete();
+      source_outstanding = 0;
+
+      // Whole packets queued before the reset still go out once the link is back
+      while (out_queue.size() > 0 && !out_queue[0].head) begin
+        void'(out_queue.pop_front());
+        void'(out_due.pop_front());
+      end
+      stale_heads = 0;
+      foreach (out_queue[i]) if (out_queue[i].head) stale_heads++;
+    endfunction
+
+    // Lines of our target memory that only this group touches
+    function logic [31:0] source_offset(int line);
+      return 32'h0100_0000 + 32'(group) * 32'h1_0000 + 32'(line) * 64;
+    endfunction
+
+    function void source_request();
+      head_t head;
+      node_id_t target;
+      int line, tag, memory;
+      bit write;
+      logic [31:0] offset;
+      flit_t flit;
+      logic [7:0] data[64];
+      logic [MaskWidth-1:0] mask;
+
+      line = pick(0, source_lines - 1);
+      if (line_busy.exists(line)) return;
+      target = make_node(own_group, source_router, source_term);
+      memory = memory_index(target);
+      offset = source_offset(line);
+      if (!shadow.exists(line)) for (int b = 0; b < 64; b++) shadow[line][b] = init_byte(memory, offset + b);
+      write = chance(50);
+      tag = next_tag;
+      next_tag = (next_tag + 1) % 512;
+      head = '0;
+      head.dst = target;
+      head.src = make_node(group, pick(0, NumRouters - 1), pick(0, 7));
+      head.kind = write ? KindWriteReq : KindReadReq;
+      head.lookahead = PortWidth'(port_at(own_group, router, target));
+      head.tag.index = TagIndexWidth'(tag);
+      head.tag.generation = TagGenWidth'(group);
+      head.line = {target, offset[31:6]};
+      mask = '0;
+      if (write) begin
+        case (pick(0, 2))
+          0: mask = {32'h0, 32'hFFFF_FFFF};
+          1: mask = {32'hFFFF_FFFF, 32'h0};
+          default: mask = '1;
+        endcase
+        for (int b = 0; b < 64; b++) if (chance(15)) mask[b] = 1'b0;
+        if (mask == 0) mask[0] = 1'b1;
+        for (int b = 0; b < 64; b++) data[b] = 8'($urandom);
+      end
+      head.mask = mask;
+      head.length = !write ? 2'd1 : (mask[31:0] != 0 && mask[63:32] != 0) ? 2'd3 : 2'd2;
+      flit = '0;
+      flit.valid = 1;
+      flit.head = 1;
+      flit.tail = !write;
+      flit.vc = 3'd1;
+      flit.data = head;
+      out_queue.push_back(flit);
+      out_due.push_back(now);
+      if (write)
+        for (int half = 0; half < 2; half++) begin
+          if (head.length == 2 && (half == 0) != (mask[31:0] != 0)) continue;
+          flit = '0;
+          flit.valid = 1;
+          flit.vc = 3'd1;
+          flit.tail = half == 1 || head.length == 2;
+          for (int i = 0; i < 32; i++) flit.data[8*i+:8] = data[32*half+i];
+          out_queue.push_back(flit);
+          out_due.push_back(now);
+        end
+      source_head[tag] = head;
+      for (int b = 0; b < 64; b++) source_data[tag][b] = data[b];
+      source_mask[tag] = mask;
+      line_busy[line] = 1;
+      source_outstanding++;
+      source_left--;
+    endfunction
+
+    function void take_response(flit_t flits[$]);
+      head_t reply, request;
+      int tag, line;
+      reply = head_t'(flits[0].data);
+      tag = int'(reply.tag.index);
+      if (!source_head.exists(tag) || reply.dst != source_head[tag].src) begin
+        fail($sformatf("remote group %0d: response for tag %0d to %s not outstanding", group, tag,
+                       node_name(reply.dst)));
+        return;
+      end
+      request = source_head[tag];
+      line = (int'(reply.line[25:0]) * 64 - int'(source_offset(0))) / 64;
+      if (reply.src != request.dst || reply.line != request.line || reply.tag != request.tag ||
+          reply.kind != ((request.kind == KindWriteReq) ? KindWriteResp : KindReadResp))
+        fail($sformatf("remote group %0d: response kind %0d line %h does not match request tag %0d", group, reply.kind,
+                       reply.line, tag));
+      else if (reply.resp != RespOkay)
+        fail($sformatf("remote group %0d: response %0d for line %h", group, reply.resp, reply.line));
+      else if (request.kind == KindWriteReq) begin
+        for (int b = 0; b < 64; b++) if (source_mask[tag][b]) shadow[line][b] = source_data[tag][b];
+        pass_check();
+      end else begin
+        bit same;
+        same = flits.size() == 3;
+        for (int f = 1; f < flits.size(); f++)
+        for (int i = 0; i < 32; i++) if (flits[f].data[8*i+:8] !== shadow[line][32*(f-1)+i]) same = 0;
+        if (!same) fail($sformatf("remote group %0d: read of line %h returned wrong data", group, reply.line));
+        else pass_check();
+      end
+      source_head.delete(tag);
+      line_busy.delete(line);
+      source_outstanding--;
+      source_done++;
+    endfunction
+
+    function void answer(flit_t flits[$]);
+      head_t request, reply;
+      logic [7:0] data[64];
+      logic [MaskWidth-1:0] mask;
+      int memory;
+      logic [31:0] base;
+      resp_e resp;
+      ep_line line;
+      bit write;
+      flit_t flit;
+      longint due;
+
+      request = head_t'(flits[0].data);
+      if (flits[$].poison) return;
+      if (request.kind[1]) begin
+        take_response(flits);
+        return;
+      end
+      write = request.kind == KindWriteReq;
+      requests++;
+      if (int'(request.dst.group) != group || int'(request.dst.router) >= NumRouters || request.dst.term > 7) begin
+        fail($sformatf("remote group %0d: request for %s", group, node_name(request.dst)));
+        return;
+      end
+      if (request.line[41:26] != request.dst)
+        fail($sformatf("remote group %0d: line %h does not name %s", group, request.line, node_name(request.dst)));
+      if (int'(request.tag.incarnation) != incarnation[request.src.router])
+        fail($sformatf("remote group %0d: tag incarnation %0d from router %0d", group, request.tag.incarnation,
+                       request.src.router));
+      memory = memory_index(request.dst);
+      base = {request.line[25:0], 6'd0};
+      mask = request.mask;
+      for (int b = 0; b < 64; b++) data[b] = 'x;
+      if (write) begin
+        int first_half;
+        first_half = (flits.size() == 3 || mask[31:0] != 0 || mask == 0) ? 0 : 1;
+        if (flits.size() != ((mask[31:0] != 0 && mask[63:32] != 0) ? 3 : 2))
+          fail($sformatf("remote group %0d: write with mask %h in %0d flits", group, mask, flits.size()));
+        for (int f = 1; f < flits.size(); f++)
+        for (int i = 0; i < 32; i++) data[32*(first_half+f-1)+i] = flits[f].data[8*i+:8];
+        if ((first_half == 0 && mask[31:0] == 0 && mask != 0) || (first_half == 1 && mask[31:0] != 0))
+          fail($sformatf("remote group %0d: write data halves disagree with mask %h", group, mask));
+      end
+      line = remote_expect.take(request.src, request.dst, write, request.line, mask, data);
+      if (line == null)
+        fail($sformatf("remote group %0d: unexpected or duplicate %s of line %h from %s tag %0d", group,
+                       write ? "write" : "read", request.line, node_name(request.src), request.tag.index));
+      else pass_check();
+
+      // Response as the far endpoint would give it
+      resp = RespOkay;
+      if (write) begin
+        if (mask[31:0] != 0 || mask == 0) resp = worse(resp, region_resp(base, 0));
+        if (mask[63:32] != 0) resp = worse(resp, region_resp(base, 1));
+        if (resp == RespOkay)
+          for (int b = 0; b < 64; b++) if (mask[b]) store.write_byte(memory, base + b, data[b]);
+      end else resp = worse(region_resp(base, 0), region_resp(base, 1));
+      reply = '0;
+      reply.dst = request.src;
+      reply.src = request.dst;
+      reply.kind = write ? KindWriteResp : KindReadResp;
+      reply.length = write ? 2'd1 : 2'd3;
+      reply.lookahead = PortWidth'(port_at(own_group, router, request.src));
+      reply.tag = request.tag;
+      reply.line = request.line;
+      reply.resp = resp;
+      due = now + pick(2, latency_max);
+      flit = '0;
+      flit.valid = 1;
+      flit.head = 1;
+      flit.tail = write;
+      flit.vc = 3'd4;
+      flit.data = reply;
+      out_queue.push_back(flit);
+      out_due.push_back(due);
+      if (!write)
+        for (int f = 0; f < 2; f++) begin
+          flit = '0;
+          flit.valid = 1;
+          flit.tail = (f == 1);
+          flit.vc = 3'd4;
+          for (int i = 0; i < 32; i++) flit.data[8*i+:8] = store.read_byte(memory, base + 32 * f + i);
+          out_queue.push_back(flit);
+          out_due.push_back(due);
+        end
+    endfunction
+
+    function void step(flit_t tx_flit, credit_t rx_credit, logic sleep_req, logic ready);
+      int occupancy[cj_link_pkg::MaxVcs];
+
+      // Flits from the global port
+      if (tx_flit.valid) begin
+        int vc;
+        vc = int'(tx_flit.vc);
+        if (!up) fail($sformatf("remote group %0d: flit while link down", group));
+        if (sleep_req || sleep_ack) fail($sformatf("remote group %0d: flit sent while asleep", group));
+        checker_out.observe(tx_flit);
+        for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? out_used[v] : 0;
+        if (!credit_allows(occupancy, NumVcs, GlobalDepth, cap, vc))
+          fail($sformatf("global %0d.%0d: sent on VC %0d without credit", router, port, vc));
+        if (vc < NumVcs) begin
+          out_used[vc]++;
+          assembly[vc].push_back(tx_flit);
+          if (tx_flit.tail) begin
+            answer(assembly[vc]);
+            assembly[vc].delete();
+          end
+        end
+        credits_owed.push_back(vc);
+      end
+      tx_credit = '0;
+      if (credits_owed.size() > 0 && chance(80)) begin
+        tx_credit = '{valid: 1'b1, vc: VcWidth'(credits_owed.pop_front())};
+        out_used[tx_credit.vc]--;
+      end
+      if (up && !remote_hold && source_left > 0 && source_outstanding < 24 && chance(30)) source_request();
+
+      // Credits for our responses
+      if (rx_credit.valid) begin
+        if (!up) fail($sformatf("remote group %0d: credit while link down", group));
+        used[rx_credit.vc]--;
+        if (used[rx_credit.vc] < 0) fail($sformatf("remote group %0d: extra credit on VC %0d", group, rx_credit.vc));
+      end
+
+      // Responses toward the global port, whole packets on VC 4
+      rx_flit = '0;
+      for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? used[v] : 0;
+      if (up && !remote_hold && out_queue.size() > 0 && out_due[0] <= now &&
+          credit_allows(occupancy, NumVcs, GlobalDepth, cap, int'(out_queue[0].vc))) begin
+        rx_flit = out_queue.pop_front();
+        void'(out_due.pop_front());
+        used[rx_flit.vc]++;
+        checker_in.observe(rx_flit);
+        if (rx_flit.head) responses++;
+      end
+
+      // Sleep handshake of the global port
+      if (!up) begin
+        sleep_ack = 0;
+        ack_armed = 0;
+        wake_armed = 0;
+      end else if (!sleep_ack) begin
+        if (!sleep_req) ack_armed = 0;
+        else if (!ack_armed) begin
+          ack_armed = 1;
+          ack_due = now + pick(1, 4);
+        end else if (now >= ack_due) begin
+          sleep_ack = 1;
+          ack_armed = 0;
+        end
+      end else if (!sleep_req) begin
+        if (!wake_armed) begin
+          wake_armed = 1;
+          ack_due = now + pick(0, 14);
+        end
+        if (now >= ack_due) begin
+          sleep_ack = 0;
+          wake_armed = 0;
+        end
+      end
+
+      if (!up && ready) up = 1;
+    endfunction
+  endclass
+
+  // Cluster memory with random latency and out-of-order answers
+  class group_mem_txn;
+    bit write;
+    axi_ax_t ax;
+    logic [255:0] data[2];
+    logic [31:0] strb[2];
+    int w_count;
+    longint ready_time;
+    int r_sent;
+    resp_e resp[2];
+  endclass
+
+  class group_memory;
+    int router;
+    int term;
+    int memory;
+    axi_resp_t rsp;
+    group_mem_txn aw_queue[$];
+    group_mem_txn reads[$];
+    group_mem_txn writes[$];
+    group_mem_txn r_current;
+    bit id_busy[64];
+    int outstanding;
+    int ready_percent;
+    int latency_max;
+    int accesses;
+
+    function new(int router, int term);
+      this.router = router;
+      this.term = term;
+      memory = memory_index(make_node(own_group, router, term));
+      ready_percent = 75;
+      latency_max = 30;
+      reset();
+    endfunction
+
+    function void reset();
+      rsp = '0;
+      aw_queue.delete();
+      reads.delete();
+      writes.delete();
+      r_current = null;
+      outstanding = 0;
+      for (int i = 0; i < 64; i++) id_busy[i] = 0;
+    endfunction
+
+    function void check_address(axi_ax_t ax, bit write);
+      node_id_t node;
+      node = node_id_t'(ax.addr[47:32]);
+      if (int'(node.group) != own_group || int'(node.router) != router || (int'(node.term) != term && node.term != LoopTerm))
+        fail($sformatf("memory %0d.%0d: address %h names another node", router, term, ax.addr));
+      if (ax.size != 3'd5 || ax.burst != BurstIncr || ax.lock || ax.region != 0 || ax.user != 0)
+        fail($sformatf("memory %0d.%0d: size %0d burst %0d lock %0d", router, term, ax.size, ax.burst, ax.lock));
+      if (write ? !((ax.len == 1 && ax.addr[5:0] == 0) || (ax.len == 0 && ax.addr[4:0] == 0))
+                : !(ax.len == 1 && ax.addr[5:0] == 0))
+        fail($sformatf("memory %0d.%0d: %s of %h len %0d is no line access", router, term, write ? "write" : "read",
+                       ax.addr, ax.len));
+      if (int'(ax.id) >= 64) fail($sformatf("memory %0d.%0d: AXI ID %0d", router, term, ax.id));
+      else if (id_busy[ax.id]) fail($sformatf("memory %0d.%0d: AXI ID %0d reused", router, term, ax.id));
+      else id_busy[ax.id] = 1;
+      outstanding++;
+      accesses++;
+    endfunction
+
+    function void step(axi_req_t req);
+      if (req.aw_valid && rsp.aw_ready) begin
+        group_mem_txn txn;
+        txn = new();
+        txn.write = 1;
+        txn.ax = req.aw;
+        check_address(req.aw, 1);
+        foreach (writes[i])
+        if (writes[i].ax.addr[47:6] == req.aw.addr[47:6])
+          fail($sformatf("memory %0d.%0d: write to %h while an older one is outstanding", router, term, req.aw.addr));
+        foreach (aw_queue[i])
+        if (aw_queue[i].ax.addr[47:6] == req.aw.addr[47:6])
+          fail($sformatf("memory %0d.%0d: write to %h while an older one is outstanding", router, term, req.aw.addr));
+        aw_queue.push_back(txn);
+      end
+      if (req.w_valid && rsp.w_ready) begin
+        group_mem_txn txn;
+        txn = aw_queue[0];
+        if (txn.w_count < 2) begin
+          txn.data[txn.w_count] = req.w.data;
+          txn.strb[txn.w_count] = req.w.strb;
+        end
+        txn.w_count++;
+        if (req.w.last != (txn.w_count == int'(txn.ax.len) + 1))
+          fail($sformatf("memory %0d.%0d: WLAST %0b on beat %0d", router, term, req.w.last, txn.w_count));
+        if (req.w.last) begin
+          int beats;
+          logic [31:0] base;
+          resp_e resp;
+          void'(aw_queue.pop_front());
+          beats = int'(txn.ax.len) + 1;
+          base = txn.ax.addr[31:0];
+          resp = RespOkay;
+          for (int beat = 0; beat < beats; beat++)
+          resp = worse(resp, region_resp(base, (beats == 2) ? beat : int'(base[5])));
+          if (resp == RespOkay)
+            for (int beat = 0; beat < beats; beat++)
+            for (int lane = 0; lane < 32; lane++)
+            if (txn.strb[beat][lane]) store.write_byte(memory, base + 32 * beat + lane, txn.data[beat][8*lane+:8]);
+          txn.resp[0] = resp;
+          txn.ready_time = now + pick(1, latency_max);
+          writes.push_back(txn);
+        end
+      end
+      if (req.ar_valid && rsp.ar_ready) begin
+        group_mem_txn txn;
+        txn = new();
+        txn.ax = req.ar;
+        check_address(req.ar, 0);
+        txn.ready_time = now + pick(1, latency_max);
+        reads.push_back(txn);
+      end
+      if (rsp.r_valid && req.r_ready) begin
+        r_current.r_sent++;
+        if (r_current.r_sent == 2) begin
+          foreach (reads[i])
+          if (reads[i] == r_current) begin
+            reads.delete(i);
+            break;
+          end
+          id_busy[r_current.ax.id] = 0;
+          outstanding--;
+          r_current = null;
+        end
+      end
+      if (rsp.b_valid && req.b_ready) begin
+        foreach (writes[i])
+        if (writes[i].ax.id == rsp.b.id) begin
+          writes.delete(i);
+          break;
+        end
+        id_busy[rsp.b.id] = 0;
+        outstanding--;
+      end
+
+      rsp.aw_ready = chance(ready_percent);
+      rsp.w_ready = aw_queue.size() != 0 && chance(ready_percent);
+      rsp.ar_ready = chance(ready_percent);
+
+      // Read data, both beats back to back once started
+      if (!(rsp.r_valid && !req.r_ready)) begin
+        rsp.r_valid = 0;
+        if (r_current == null) begin
+          group_mem_txn ready[$];
+          foreach (reads[i]) if (reads[i].ready_time <= now) ready.push_back(reads[i]);
+          if (ready.size() != 0 && chance(ready_percent)) begin
+            logic [31:0] base;
+            r_current = ready[pick(0, ready.size() - 1)];
+            base = r_current.ax.addr[31:0];
+            for (int beat = 0; beat < 2; beat++) begin
+              r_current.resp[beat] = region_resp(base, beat);
+              for (int lane = 0; lane < 32; lane++)
+              r_current.data[beat][8*lane+:8] = store.read_byte(memory, base + 32 * beat + lane);
+            end
+          end
+        end
+        if (r_current != null) begin
+          rsp.r_valid = 1;
+          rsp.r.id = r_current.ax.id;
+          rsp.r.data = r_current.data[r_current.r_sent];
+          rsp.r.resp = r_current.resp[r_current.r_sent];
+          rsp.r.last = (r_current.r_sent == 1);
+          rsp.r.user = '0;
+        end
+      end
+
+      if (!(rsp.b_valid && !req.b_ready)) begin
+        group_mem_txn ready[$];
+        rsp.b_valid = 0;
+        foreach (writes[i]) if (writes[i].ready_time <= now) ready.push_back(writes[i]);
+        if (ready.size() != 0 && chance(ready_percent)) begin
+          group_mem_txn txn;
+          txn = ready[pick(0, ready.size() - 1)];
+          rsp.b_valid = 1;
+          rsp.b.id = txn.ax.id;
+          rsp.b.resp = txn.resp[0];
+          rsp.b.user = '0;
+        end
+      end
+    endfunction
+  endclass
+
+  // Traffic mixes of the cluster masters
+  typedef enum int {
+    TargetLocal,
+    TargetRemote,
+    TargetLoop,
+    TargetOwnCluster,
+    TargetDecerr
+  } target_e;
+
+  // Cluster master with random bursts, checked against the reference
+  class group_master;
+    int router;
+    int term;
+    int index;
+    node_id_t node;
+    axi_req_t req;
+    ep_burst aw_pending[$];
+    ep_burst ar_pending[$];
+    ep_burst w_order[$];
+    int w_beat;
+    ep_burst read_out[256][$];
+    ep_burst write_out[256][$];
+    int read_beat[256];
+    int in_flight;
+
+    // Knobs
+    int bursts_left;
+    int write_percent;
+    int weight[5];
+    int num_ids;
+    int max_len;
+    int max_outstanding;
+    int valid_percent;
+    int ready_percent;
+    int error_percent;
+    int window;
+    int hot_router;
+    int hot_term;
+    int fixed_group;
+    bit full_lines;
+
+    // Results
+    int bursts_done;
+    int beats_checked;
+    int issued[5];
+
+    function new(int router, int term);
+      this.router = router;
+      this.term = term;
+      index = router * TermsUsed + term;
+      node = make_node(own_group, router, term);
+      bursts_left = 0;
+      write_percent = 50;
+      weight = '{1, 0, 0, 0, 0};
+      num_ids = 4;
+      max_len = 7;
+      max_outstanding = 16;
+      valid_percent = 70;
+      ready_percent = 70;
+      error_percent = 0;
+      window = 'h4000;
+      hot_router = -1;
+      fixed_group = -1;
+      full_lines = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int id = 0; id < 256; id++) begin
+        read_out[id].delete();
+        write_out[id].delete();
+        read_beat[id] = 0;
+      end
+      aw_pending.delete();
+      ar_pending.delete();
+      w_order.delete();
+      w_beat = 0;
+      in_flight = 0;
+      req = '0;
+    endfunction
+
+    function void lost_bursts(ref ep_burst lost[$]);
+      for (int id = 0; id < 256; id++) foreach (write_out[id][i]) lost.push_back(write_out[id][i]);
+    endfunction
+
+    function bit idle();
+      return bursts_left == 0 && in_flight == 0 && aw_pending.size() == 0 && ar_pending.size() == 0;
+    endfunction
+
+    function target_e choose_target();
+      int total, draw;
+      total = 0;
+      foreach (weight[i]) total += weight[i];
+      draw = pick(0, total - 1);
+      foreach (weight[i]) begin
+        if (draw < weight[i]) return target_e'(i);
+        draw -= weight[i];
+      end
+      return TargetLocal;
+    endfunction
+
+    function node_id_t choose_node(target_e kind, output int memory, output bit decerr);
+      node_id_t target;
+      decerr = 0;
+      case (kind)
+        TargetRemote: begin
+          int group;
+          group = (fixed_group >= 0) ? fixed_group : (own_group + pick(1, NumGroups - 1)) % NumGroups;
+          target = make_node(group, pick(0, NumRouters - 1), pick(0, 7));
+        end
+        TargetLoop: target = make_node(own_group, router, 15);
+        TargetOwnCluster: target = make_node(own_group, hot_router, hot_term);
+        TargetDecerr: begin
+          case (pick(0, 3))
+            0: target = make_node(NumGroups + pick(0, 20), 0, 0);
+            1: target = make_node(own_group, NumRouters + pick(0, 11), 0);
+            2: target = make_node(pick(0, NumGroups - 1), pick(0, 3), pick(8, 14));
+            default: target = make_node(own_group, (router + 1) % NumRouters, 15);
+          endcase
+          decerr = 1;
+        end
+        default: target = make_node(own_group, pick(0, NumRouters - 1), pick(0, TermsUsed - 1));
+      endcase
+      memory = memory_index((target.term == LoopTerm) ? node : target);
+      return target;
+    endfunction
+
+    function ep_burst make_burst(bit write);
+      ep_burst burst;
+      target_e kind;
+      node_id_t target;
+      int memory, nbytes, beats;
+      bit decerr;
+      logic [31:0] offset;
+      logic [3:0] region;
+
+      burst = new();
+      burst.master = index;
+      burst.write = write;
+      kind = choose_target();
+      target = choose_node(kind, memory, decerr);
+      burst.target = memory;
+      burst.decerr = decerr;
+      burst.ax = '0;
+      burst.ax.id = AxiIdWidth'(index * 16 + pick(0, num_ids - 1));
+      burst.ax.size = full_lines ? 3'd5 : 3'(pick(0, 5));
+      nbytes = 1 << burst.ax.size;
+      case (full_lines ? 1 : pick(0, 2))
+        0: begin
+          burst.ax.burst = BurstFixed;
+          beats = pick(1, 4);
+        end
+        2: begin
+          burst.ax.burst = BurstWrap;
+          beats = 2 << pick(0, 3);
+        end
+        default: begin
+          burst.ax.burst = BurstIncr;
+          beats = pick(1, max_len + 1);
+        end
+      endcase
+      if (full_lines) beats = 2 * pick(1, (max_len + 1) / 2);
+      burst.ax.len = 8'(beats - 1);
+      region = 4'h0;
+      if (chance(error_percent)) region = (pick(0, 2) == 0) ? 4'hC : ((pick(0, 1) == 0) ? 4'hD : 4'hE);
+      offset = {region, 28'(pick(0, window - 1))};
+      if (burst.ax.burst == BurstWrap || full_lines) offset = offset & ~32'(nbytes - 1);
+      if (full_lines) offset = offset & ~32'h3F;
+      if (burst.ax.burst == BurstIncr) begin
+        // Keep INCR bursts inside one 4 KB page
+        longint last;
+        last = longint'(offset & ~32'(nbytes - 1)) + longint'(nbytes) * beats - 1;
+        if ((last >> 12) != (longint'(offset) >> 12)) offset = offset & ~32'hFFF;
+      end
+      burst.ax.addr = {target, offset};
+      burst.ax.cache = 4'(pick(0, 15));
+      burst.ax.prot = 3'(pick(0, 7));
+      burst.ax.qos = 4'(pick(0, 15));
+      burst.ax.lock = chance(5);
+      burst.split();
+      if (write) begin
+        for (int i = 0; i < beats; i++) begin
+          logic [AxiDataWidth-1:0] data;
+          logic [AxiStrbWidth-1:0] strb;
+          for (int w = 0; w < 8; w++) data[32*w+:32] = $urandom;
+          strb = '0;
+          for (int lane = 0; lane < 32; lane++)
+          if (burst.is_active_lane(i, lane) && (full_lines || chance(85))) strb[lane] = 1'b1;
+          burst.wdata.push_back(data);
+          burst.wstrb.push_back(strb);
+        end
+        burst.fill_masks();
+      end
+      issued[kind]++;
+      return burst;
+    endfunction
+
+    function void generate_bursts();
+      while (bursts_left > 0 && in_flight + aw_pending.size() + ar_pending.size() < max_outstanding) begin
+        bit write;
+        write = chance(write_percent);
+        if (write) aw_pending.push_back(make_burst(1));
+        else ar_pending.push_back(make_burst(0));
+        bursts_left--;
+      end
+    endfunction
+
+    function resp_e line_resp(ep_burst burst, ep_line line);
+      if (burst.decerr) return RespDecerr;
+      return line.memory_resp(burst.write);
+    endfunction
+
+    function void check_read(axi_r_t r);
+      ep_burst burst;
+      int beat, id;
+      ep_line line;
+      resp_e expected;
+      id = int'(r.id);
+      if (read_out[id].size() == 0) begin
+        fail($sformatf("master %0d: R beat with ID %0d and no read outstanding", index, id));
+        return;
+      end
+      burst = read_out[id][0];
+      beat = read_beat[id];
+      line = burst.lines[burst.beat_line[beat]];
+      expected = line_resp(burst, line);
+      if (r.resp != expected)
+        fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, expected %0d", index, burst.ax.addr, id, beat,
+                       r.resp, expected));
+      if (r.last != (beat == burst.beats() - 1))
+        fail($sformatf("master %0d: read %h ID %0d RLAST %0b on beat %0d of %0d", index, burst.ax.addr, id, r.last,
+                       beat, burst.beats()));
+      if (expected == RespOkay)
+        for (int lane = 0; lane < 32; lane++) begin
+          bit found;
+          int byte_index;
+          if (!burst.is_active_lane(beat, lane)) continue;
+          byte_index = int'((burst.beat_addr[beat] & ~longint'(31)) % 64) + lane;
+          found = 0;
+          foreach (line.allowed[byte_index][v]) if (line.allowed[byte_index][v] === r.data[8*lane+:8]) found = 1;
+          if (!found) begin
+            fail($sformatf("master %0d: read %h ID %0d beat %0d lane %0d = %h, allowed %p", index, burst.ax.addr, id,
+                           beat, lane, r.data[8*lane+:8], line.allowed[byte_index]));
+            break;
+          end
+        end
+      beats_checked++;
+      pass_check();
+      read_beat[id]++;
+      if (read_beat[id] == burst.beats()) begin
+        read_beat[id] = 0;
+        void'(read_out[id].pop_front());
+        memref.on_read_done(burst);
+        in_flight--;
+        bursts_done++;
+      end
+    endfunction
+
+    function void check_write(axi_b_t b);
+      ep_burst burst;
+      resp_e expected;
+      int id;
+      id = int'(b.id);
+      if (write_out[id].size() == 0) begin
+        fail($sformatf("master %0d: B with ID %0d and no write outstanding", index, id));
+        return;
+      end
+      burst = write_out[id][0];
+      if (burst.w_beats_done != burst.beats())
+        fail($sformatf("master %0d: B for %h before its last W beat", index, burst.ax.addr));
+      expected = RespOkay;
+      foreach (burst.lines[l]) expected = worse(expected, line_resp(burst, burst.lines[l]));
+      if (b.resp != expected)
+        fail($sformatf("master %0d: write %h ID %0d resp %0d, expected %0d", index, burst.ax.addr, id, b.resp,
+                       expected));
+      else pass_check();
+      void'(write_out[id].pop_front());
+      memref.on_write_done(burst);
+      in_flight--;
+      bursts_done++;
+    endfunction
+
+    function void step(axi_resp_t rsp);
+      // Handshakes at this edge
+      if (req.aw_valid && rsp.aw_ready) begin
+        ep_burst burst;
+        burst = aw_pending.pop_front();
+        memref.on_write_issue(burst);
+        if (!burst.decerr && int'(burst.ax.addr[47:40]) != own_group) remote_expect.add(burst);
+        write_out[burst.ax.id].push_back(burst);
+        w_order.push_back(burst);
+        in_flight++;
+      end
+      if (req.w_valid && rsp.w_ready) begin
+        ep_burst burst;
+        burst = w_order[0];
+        burst.w_beats_done++;
+        if (burst.w_beats_done == burst.beats()) void'(w_order.pop_front());
+      end
+      if (req.ar_valid && rsp.ar_ready) begin
+        ep_burst burst;
+        burst = ar_pending.pop_front();
+        memref.on_read_issue(burst);
+        if (!burst.decerr && int'(burst.ax.addr[47:40]) != own_group) remote_expect.add(burst);
+        read_out[burst.ax.id].push_back(burst);
+        in_flight++;
+      end
+      if (rsp.r_valid && req.r_ready) check_read(rsp.r);
+      if (rsp.b_valid && req.b_ready) check_write(rsp.b);
+
+      generate_bursts();
+
+      // Requests hold until taken
+      if (!(req.aw_valid && !rsp.aw_ready)) begin
+        req.aw_valid = aw_pending.size() > 0 && chance(valid_percent);
+        if (req.aw_valid) req.aw = aw_pending[0].ax;
+      end
+      if (!(req.ar_valid && !rsp.ar_ready)) begin
+        req.ar_valid = ar_pending.size() > 0 && chance(valid_percent);
+        if (req.ar_valid) req.ar = ar_pending[0].ax;
+      end
+      if (!(req.w_valid && !rsp.w_ready)) begin
+        req.w_valid = w_order.size() > 0 && chance(valid_percent);
+        if (req.w_valid) begin
+          ep_burst burst;
+          int beat;
+          burst = w_order[0];
+          beat = burst.w_beats_done;
+          req.w.data = burst.wdata[beat];
+          req.w.strb = burst.wstrb[beat];
+          req.w.last = beat == burst.beats() - 1;
+          req.w.user = '0;
+        end
+      end
+      req.r_ready = chance(ready_percent);
+      req.b_ready = chance(ready_percent);
+    endfunction
+  endclass
+
+  // APB accesses queued by the scenarios, one at a time
+  class group_apb_op;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    int expect_error;
+    logic [31:0] read_data;
+    bit error;
+    bit done;
+  endclass
+
+  class group_apb;
+    int router;
+    apb_req_t req;
+    group_apb_op queue[$];
+    group_apb_op current;
+    group_apb_op finished;
+
+    function new(int router);
+      this.router = router;
+      reset();
+    endfunction
+
+    function void reset();
+      req = '0;
+      current = null;
+      queue.delete();
+    endfunction
+
+    function group_apb_op push(bit write, logic [11:0] addr, logic [31:0] data, int expect_error);
+      group_apb_op op;
+      op = new();
+      op.write = write;
+      op.addr = addr;
+      op.data = data;
+      op.expect_error = expect_error;
+      queue.push_back(op);
+      return op;
+    endfunction
+
+    function bit idle();
+      return current == null && queue.size() == 0;
+    endfunction
+
+    function void step(apb_resp_t rsp);
+      finished = null;
+      if (current != null && req.penable && rsp.pready) begin
+        finished = current;
+        current.error = rsp.pslverr;
+        current.read_data = rsp.prdata;
+        current.done = 1;
+        if (current.expect_error >= 0 && current.error != current.expect_error[0])
+          fail($sformatf("router %0d: APB %s %h PSLVERR %0b, expected %0d", router, current.write ? "write" : "read",
+                         current.addr, current.error, current.expect_error));
+        else if (current.expect_error >= 0) pass_check();
+        current = null;
+        req = '0;
+        return;
+      end
+      if (current != null) begin
+        req.penable = 1;
+        return;
+      end
+      if (queue.size() > 0) begin
+        current = queue.pop_front();
+        req.psel = 1;
+        req.penable = 0;
+        req.pwrite = current.write;
+        req.paddr = current.addr;
+        req.pwdata = current.data;
+        req.pstrb = 4'hF;
+        req.pprot = '0;
+      end
+    endfunction
+  endclass
+
+endpackage
