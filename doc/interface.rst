@@ -323,6 +323,32 @@ cycle 8, and in cycle 9 at a router that re-evaluates a progressive packet. If t
 is high when the head arrives, the head is on the transmit pins no later than cycle 7 + ``WAKE_LATENCY``, or
 cycle 8 if that is later, as long as the link layer keeps to its wake bound.
 
+Idle power
+----------
+
+The node is quiet once traffic has stopped and every link port that is up has its sleep acknowledge high.
+From then until the next event, no clock-gate enable, SRAM chip enable or register-file enable of the router
+or of an endpoint is asserted, and no register loads except the ones in the table below. An event is a flit or
+credit on a link port, an AXI request on an initiator port, an APB access, or a change of ``link_up_i`` or
+``link_sleep_ack_i``. Traffic has stopped when every AXI transaction has completed, every credit has come home
+and no flit is buffered anywhere in the node. Terminal and loopback ports never sleep, and their idle outputs
+keep the sleep request high, which needs no clock.
+
+=================================  ============  ===============================================================
+Structure                          Module        Reason it stays clocked
+=================================  ============  ===============================================================
+time base (16 bits)                cj_router     Heads are stamped with it and idle timers compare against it, so
+                                                 it must count every cycle. Ages and idle times are differences.
+sleep-time base (32 bits)          cj_regs       It advances while any acknowledge is high, and each port's
+                                                 ``SLEEP_CYCLES`` is a stamp taken against it, so no per-port
+                                                 counter runs during a sleep.
+reset synchronizer (2 flops)       cj_dfr        It must see the release of ``rst_ni`` with no other event.
+=================================  ============  ===============================================================
+
+Everything else is clocked only by its own events. Every clock gate, SRAM and register file sits behind the
+``cj_clock_gate``, ``cj_sram_sp`` and ``cj_rf_1r1w`` wrappers, so a testbench can watch all enables by binding
+to those three modules. None of them is on the list above.
+
 Initiator ports
 ---------------
 

@@ -204,12 +204,48 @@ is allocated and moved into the column buffers while the link wakes. The timer s
 acknowledge are both low again. ``ready_o`` toward the crossbar is high only with the link up and both
 handshake signals low. While the link is down the port takes flits from the crossbar and discards them.
 
-Each of the 256 column buffers sits behind its own cj_clock_gate, enabled while it has a grant in flight or
-a flit to pop, and the eight gates of one output sit behind a parent gate. Both gates are held open during
-reset, so a reset that is asserted from time zero without an edge still reaches the flops behind them. The
-other units do not have clock gates yet (see the known issues in the README). Their pipeline and datapath
-registers load only with valid data, configuration registers load only on an APB write and event counters
-only on an increment. SRAM chip enables are low except on an access.
+The idle timer keeps the time base value at which the port went idle and compares the difference with
+``IDLE_TIME``, so it needs no clock while it waits. It clears once the request rises and stays clear until
+request and acknowledge are both low again, which stops it for the whole sleep.
+
+Clock gating
+~~~~~~~~~~~~
+
+cj_power_mgr owns the router's clock gates, one cj_clock_gate per region. Each region reports its pending
+work, and the gate is open in the cycles where some register of the region may change and closed otherwise.
+
+==================  =====  ==================================================================================
+Region              Gates  Open while
+==================  =====  ==================================================================================
+input port          32     a flit is on the receive pins with the link up (the one-cycle look-ahead), or the
+                           port holds a flit, a pending credit, a poisoned tail, a route lookup, a bellow
+                           write or a slot-pool refill, or ``link_up`` has just changed
+allocator slice     32     input p has a candidate or a registered pick, or an offer or row request names
+                           output p, or one of output p's VCs is released
+column group        32     one of the output's column buffers has a grant in flight or a flit to pop
+output port         32     a flit arrives from the crossbar or sits in the transmit register, a credit or draw
+                           changes a count, the idle timer arms or clears, the sleep request or acknowledge
+                           changes, a sleep or wake event is reported, or the link guard has a count to settle
+status              1      a received-flit event, a link ready flag or the drained flag changes
+==================  =====  ==================================================================================
+
+Slice p of the allocators holds input p's VC and switch picks together with output p's VC grant arbiter, its
+output VC ownership and the row arbiters of output p. The 256 column buffers keep a leaf gate each, enabled
+while the buffer has a grant in flight or a flit to pop, behind the parent gate of their output. Every gate is
+held open during reset, so a reset that is asserted from time zero without an edge still reaches the flops
+behind it.
+
+Inside a region the usual rules still hold. Pipeline and datapath registers load only with valid data,
+credit counters only on a draw or a credit, crossbar row and column registers only on a grant, and SRAM chip
+enables are low except on an access (an assertion in cj_input_port checks the bank enables). The only router
+register outside every gate is the 16-bit time base. Idle timers and sleep time are both differences against
+a time base, so nothing counts cycles per port. The interface specification lists the structures of the node
+that stay clocked when it idles.
+
+For example, after a burst of traffic on port 9 toward port 23, port 9's input gate closes once its last
+credit has gone upstream, its allocator slice closes once its last flit has been granted, and port 23's
+output gate closes when its transmit register empties. When port 23's idle timer expires the output gate opens
+for one cycle to raise the request, once more when the acknowledge rises, and once per returned credit.
 
 A link guard sits between the crossbar and each output port. While the link is down it takes flits from the
 crossbar and discards them without charging the credit manager. When the link comes back up in the middle of

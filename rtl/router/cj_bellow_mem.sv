@@ -24,7 +24,8 @@ module cj_bellow_mem #(
     input  logic                 next_wr_bank_i,
     output logic                 avoid_valid_o,
     output logic                 avoid_bank_o,
-    output logic                 conflict_o
+    output logic                 conflict_o,
+    output logic                 busy_o
 );
 
   localparam int unsigned BankDepth = Depth / 2;
@@ -80,6 +81,7 @@ module cj_bellow_mem #(
       && (next_wr_bank_i == bellow_next_bank);
   assign avoid_bank_o = bellow_next_bank;
   assign conflict_o = write_blocked;
+  assign busy_o = bellow_valid_q;
 
   // Bellow register
   always_ff @(posedge clk_i or negedge rst_ni) begin

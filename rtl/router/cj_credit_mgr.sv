@@ -17,7 +17,8 @@ module cj_credit_mgr #(
     input  cj_pkg::credit_t                                  credit_i,
     output logic            [    NumVcs-1:0]                 can_send_o,
     output logic            [    NumVcs-1:0][CountWidth-1:0] used_o,
-    output logic                                             idle_o
+    output logic                                             idle_o,
+    output logic                                             active_o
 );
 
   import cj_pkg::*;
@@ -137,8 +138,9 @@ module cj_credit_mgr #(
     end
   end
 
-  assign used_o = used_q;
-  assign idle_o = ~|used_q;
+  assign used_o   = used_q;
+  assign idle_o   = ~|used_q;
+  assign active_o = change || contention;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -11,7 +11,9 @@ module cj_crossbar #(
     input  cj_pkg::flit_t       [NumPorts-1:0]               row_flit_i,
     output cj_pkg::flit_t       [NumPorts-1:0]               out_flit_o,
     input  logic                [NumPorts-1:0]               out_ready_i,
-    output logic                [NumPorts-1:0]               pending_o
+    output logic                [NumPorts-1:0]               pending_o,
+    input  logic                [NumPorts-1:0]               column_clk_i,
+    output logic                [NumPorts-1:0]               active_o
 );
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_output
@@ -26,14 +28,16 @@ module cj_crossbar #(
     cj_xbar_output #(
         .Cfg(Cfg)
     ) u_output (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .grant_i    (column_grant),
-        .row_flit_i (row_flit_i),
-        .col_free_o (column_free),
-        .out_flit_o (out_flit_o[o]),
-        .out_ready_i(out_ready_i[o]),
-        .pending_o  (pending_o[o])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .grant_i     (column_grant),
+        .row_flit_i  (row_flit_i),
+        .col_free_o  (column_free),
+        .out_flit_o  (out_flit_o[o]),
+        .out_ready_i (out_ready_i[o]),
+        .pending_o   (pending_o[o]),
+        .column_clk_i(column_clk_i[o]),
+        .active_o    (active_o[o])
     );
   end
 

@@ -28,7 +28,8 @@ module cj_input_port #(
     output logic                [ cj_pkg::PortWidth-1:0] rx_head_port_o,
     output logic                                         drop_o,
     output logic                                         conflict_o,
-    output logic                                         empty_o
+    output logic                                         empty_o,
+    output logic                                         active_o
 );
 
   import cj_pkg::*;
@@ -241,6 +242,7 @@ module cj_input_port #(
   logic                   read_real;
 
   logic  [           1:0] bank_ready;
+  logic  [           1:0] pool_busy;
   logic  [IndexWidth-1:0] bank_index   [2];
   logic  [ SlotWidth-1:0] write_slot;
 
@@ -257,7 +259,8 @@ module cj_input_port #(
         .take_i       (keep && (rx_bank_q == 1'(b))),
         .ready_valid_o(bank_ready[b]),
         .ready_index_o(bank_index[b]),
-        .ready_next_o (bank_ready_next[b])
+        .ready_next_o (bank_ready_next[b]),
+        .busy_o       (pool_busy[b])
     );
   end
 
@@ -359,6 +362,7 @@ module cj_input_port #(
 
   logic [ FlitWidth-1:0] read_data;
   logic [RouteWidth-1:0] route_rdata;
+  logic                  bellow_busy;
 
   cj_bellow_mem #(
       .Depth    (Depth),
@@ -377,7 +381,8 @@ module cj_input_port #(
       .next_wr_bank_i (arrival_bank),
       .avoid_valid_o  (avoid_valid_o),
       .avoid_bank_o   (avoid_bank_o),
-      .conflict_o     (conflict_o)
+      .conflict_o     (conflict_o),
+      .busy_o         (bellow_busy)
   );
 
   // Route computation for the next router, kept per slot until the head leaves
@@ -519,6 +524,10 @@ module cj_input_port #(
   assign empty_o = !rx_valid_q && lists_empty && !read_valid_q && !out_valid_q
       && (poison_pending_q == '0) && !credit_any && !rx_credit_o.valid;
 
+  // Pending work for the clock gate. The power manager adds the receive pins as look-ahead.
+  assign active_o = !empty_o || credit_q.valid || (link_up_i != link_up_q)
+      || route_started_q || route_valid || (pool_busy != '0) || bellow_busy;
+
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
@@ -571,6 +580,8 @@ module cj_input_port #(
   assert property (keep |-> bank_ready[rx_bank_q]);
   a_link_up_when_empty :
   assert property ($rose(link_up_i) |-> empty_o);
+  a_bank_enable_on_access :
+  assert property (u_mem.bank_ce != '0 |-> keep || read_real || bellow_busy);
 
   a_sa_grant_front :
   assert property (sa_grant_i.valid |-> front_valid[sa_grant_i.vc]);

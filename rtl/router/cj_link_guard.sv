@@ -17,7 +17,8 @@ module cj_link_guard #(
     input  cj_pkg::flit_t              flit_i,
     output logic                       ready_o,
     output cj_pkg::flit_t              flit_o,
-    input  logic                       port_ready_i
+    input  logic                       port_ready_i,
+    output logic                       active_o
 );
 
   import cj_pkg::*;
@@ -125,6 +126,10 @@ module cj_link_guard #(
 
   // Flits of a cut packet never reach the link, so they take no credit
   assign draw_o = draw_i & ~doomed_q;
+
+  // Clock enable. While the link is down the counts settle in a cycle unless flits drain.
+  assign active_o = drain || (draw_i != '0) || (!link_up_i && (stale_q != in_xbar_d
+      || (drain_open_q & ~dropping_q) != '0 || (draw_open_q & ~doomed_q) != '0));
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -23,7 +23,8 @@ module cj_output_port #(
     input  logic                           link_up_i,
     output logic                           flit_event_o,
     output logic                           wake_event_o,
-    output logic                           sleep_event_o
+    output logic                           sleep_event_o,
+    output logic                           active_o
 );
 
   import cj_pkg::*;
@@ -132,9 +133,13 @@ module cj_output_port #(
     end
   end
 
-  assign sleep_req_o   = sleep_req_q;
-  assign wake_event_o  = wake_event_q;
+  assign sleep_req_o = sleep_req_q;
+  assign wake_event_o = wake_event_q;
   assign sleep_event_o = sleep_event_q;
+
+  // Clock enable, low once the port sleeps or waits with its timer armed
+  assign active_o = send || tx_valid_q || (armed_q == timer_clear) || (sleep_req_d != sleep_req_q)
+      || (sleep_ack_i != sleep_ack_q) || wake_event_q || sleep_event_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -2,7 +2,8 @@
 // Flits enter the input ports, win VC and switch allocation against the credit
 // managers and column slots, cross the tiled crossbar in grant order and leave
 // through the output ports. The router also derives each output's busy flag for
-// its idle timer, the per-port link ready flags and the drained status.
+// its idle timer, the per-port link ready flags and the drained status. Every
+// region except the time base runs on a clock from the power manager.
 module cj_router #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -70,6 +71,18 @@ module cj_router #(
   logic        [  NumPorts-1:0][   NumVcs-1:0] draw_tail;
   flit_t       [  NumPorts-1:0]                port_flit;
   logic        [  NumPorts-1:0]                port_ready;
+  logic        [  NumPorts-1:0]                input_clk;
+  logic        [  NumPorts-1:0]                alloc_clk;
+  logic        [  NumPorts-1:0]                column_clk;
+  logic        [  NumPorts-1:0]                output_clk;
+  logic                                        status_clk;
+  logic        [  NumPorts-1:0]                input_active;
+  logic        [  NumPorts-1:0]                va_active;
+  logic        [  NumPorts-1:0]                sa_active;
+  logic        [  NumPorts-1:0]                column_active;
+  logic        [  NumPorts-1:0]                guard_active;
+  logic        [  NumPorts-1:0]                credit_active;
+  logic        [  NumPorts-1:0]                port_active;
 
   // Time base for head stamps
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,7 +99,7 @@ module cj_router #(
         .Cfg      (Cfg),
         .PortIndex(p)
     ) u_input_port (
-        .clk_i          (clk_i),
+        .clk_i          (input_clk[p]),
         .rst_ni         (rst_ni),
         .cfg_i          (cfg_i),
         .link_up_i      (link_up_i[p]),
@@ -103,7 +116,8 @@ module cj_router #(
         .rx_head_port_o (rx_head_port[p]),
         .drop_o         (drop_event_o[p]),
         .conflict_o     (conflict_event_o[p]),
-        .empty_o        (input_empty[p])
+        .empty_o        (input_empty[p]),
+        .active_o       (input_active[p])
     );
   end
 
@@ -118,40 +132,46 @@ module cj_router #(
       .va_offer_o    (va_offer),
       .va_grant_o    (va_grant),
       .held_o        (held),
-      .request_port_o(request_port)
+      .request_port_o(request_port),
+      .slice_clk_i   (alloc_clk),
+      .slice_active_o(va_active)
   );
 
   cj_switch_alloc #(
       .Cfg(Cfg)
   ) u_switch_alloc (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cand_i       (cand),
-      .avoid_valid_i(avoid_valid),
-      .avoid_bank_i (avoid_bank),
-      .can_send_i   (can_send),
-      .col_free_i   (col_free),
-      .held_i       (held),
-      .va_offer_i   (va_offer),
-      .va_grant_i   (va_grant),
-      .sa_grant_o   (sa_grant),
-      .xbar_grant_o (xbar_grant),
-      .draw_o       (draw),
-      .release_o    (release_vc)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cand_i        (cand),
+      .avoid_valid_i (avoid_valid),
+      .avoid_bank_i  (avoid_bank),
+      .can_send_i    (can_send),
+      .col_free_i    (col_free),
+      .held_i        (held),
+      .va_offer_i    (va_offer),
+      .va_grant_i    (va_grant),
+      .sa_grant_o    (sa_grant),
+      .xbar_grant_o  (xbar_grant),
+      .draw_o        (draw),
+      .release_o     (release_vc),
+      .slice_clk_i   (alloc_clk),
+      .slice_active_o(sa_active)
   );
 
   // Crossbar
   cj_crossbar #(
       .Cfg(Cfg)
   ) u_crossbar (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .grant_i    (xbar_grant),
-      .col_free_o (col_free),
-      .row_flit_i (row_flit),
-      .out_flit_o (column_flit),
-      .out_ready_i(column_ready),
-      .pending_o  (pending)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .grant_i     (xbar_grant),
+      .col_free_o  (col_free),
+      .row_flit_i  (row_flit),
+      .out_flit_o  (column_flit),
+      .out_ready_i (column_ready),
+      .pending_o   (pending),
+      .column_clk_i(column_clk),
+      .active_o    (column_active)
   );
 
   // Head and tail of every credit draw, from the candidate granted at that moment
@@ -217,7 +237,7 @@ module cj_router #(
     cj_link_guard #(
         .Cfg(Cfg)
     ) u_link_guard (
-        .clk_i       (clk_i),
+        .clk_i       (output_clk[p]),
         .rst_ni      (rst_ni),
         .link_up_i   (link_up_i[p]),
         .draw_i      (draw[p]),
@@ -227,13 +247,14 @@ module cj_router #(
         .flit_i      (column_flit[p]),
         .ready_o     (column_ready[p]),
         .flit_o      (port_flit[p]),
-        .port_ready_i(port_ready[p])
+        .port_ready_i(port_ready[p]),
+        .active_o    (guard_active[p])
     );
 
     cj_credit_mgr #(
         .Cfg(Cfg)
     ) u_credit_mgr (
-        .clk_i      (clk_i),
+        .clk_i      (output_clk[p]),
         .rst_ni     (rst_ni),
         .link_up_i  (link_up_i[p]),
         .depth_i    (depth),
@@ -242,7 +263,8 @@ module cj_router #(
         .credit_i   (tx_credit_i[p]),
         .can_send_o (can_send[p]),
         .used_o     (credit_used_o[p]),
-        .idle_o     (credit_idle[p])
+        .idle_o     (credit_idle[p]),
+        .active_o   (credit_active[p])
     );
 
     assign busy[p] = |held[p] || pending[p] || request_port[p] || head_waiting[p];
@@ -250,7 +272,7 @@ module cj_router #(
     cj_output_port #(
         .Cfg(Cfg)
     ) u_output_port (
-        .clk_i        (clk_i),
+        .clk_i        (output_clk[p]),
         .rst_ni       (rst_ni),
         .idle_time_i  (cfg_i.idle_time),
         .time_i       (time_q),
@@ -263,26 +285,60 @@ module cj_router #(
         .link_up_i    (link_up_i[p]),
         .flit_event_o (flit_out_event_o[p]),
         .wake_event_o (wake_event_o[p]),
-        .sleep_event_o(sleep_event_o[p])
+        .sleep_event_o(sleep_event_o[p]),
+        .active_o     (port_active[p])
     );
 
     assign tx_valid[p] = tx_flit_o[p].valid;
   end
 
   // Status and received-flit events
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  logic [NumPorts-1:0] rx_valid;
+  logic [NumPorts-1:0] link_ready_d;
+  logic                drained_d;
+  logic                status_active;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_status
+    assign rx_valid[p]     = rx_flit_i[p].valid && link_up_i[p];
+    assign link_ready_d[p] = input_empty[p] && !pending[p] && !tx_valid[p];
+  end
+
+  assign drained_d = &input_empty && ~|pending && ~|tx_valid && &credit_idle;
+  assign status_active = rx_valid != flit_in_q || link_ready_d != link_ready_q || drained_d != drained_q;
+
+  always_ff @(posedge status_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       flit_in_q    <= '0;
       link_ready_q <= '0;
       drained_q    <= 1'b0;
     end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        flit_in_q[p]    <= rx_flit_i[p].valid && link_up_i[p];
-        link_ready_q[p] <= input_empty[p] && !pending[p] && !tx_valid[p];
-      end
-      drained_q <= &input_empty && ~|pending && ~|tx_valid && &credit_idle;
+      flit_in_q    <= rx_valid;
+      link_ready_q <= link_ready_d;
+      drained_q    <= drained_d;
     end
   end
+
+  // Clock gates
+  cj_power_mgr #(
+      .Cfg(Cfg)
+  ) u_power_mgr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rx_valid_i     (rx_valid),
+      .input_active_i (input_active),
+      .va_active_i    (va_active),
+      .sa_active_i    (sa_active),
+      .column_active_i(column_active),
+      .guard_active_i (guard_active),
+      .credit_active_i(credit_active),
+      .port_active_i  (port_active),
+      .status_active_i(status_active),
+      .input_clk_o    (input_clk),
+      .alloc_clk_o    (alloc_clk),
+      .column_clk_o   (column_clk),
+      .output_clk_o   (output_clk),
+      .status_clk_o   (status_clk)
+  );
 
   assign flit_in_event_o = flit_in_q;
   assign link_ready_o    = link_ready_q;

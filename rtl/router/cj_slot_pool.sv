@@ -15,7 +15,8 @@ module cj_slot_pool #(
     input  logic                  take_i,
     output logic                  ready_valid_o,
     output logic [IndexWidth-1:0] ready_index_o,
-    output logic                  ready_next_o
+    output logic                  ready_next_o,
+    output logic                  busy_o
 );
 
   logic [IndexWidth-1:0] ready_q          [2];
@@ -78,6 +79,9 @@ module cj_slot_pool #(
   end
 
   assign ready_next_o = (ready_count_next != '0) || store_read;
+
+  // Any state change, for the port clock gate
+  assign busy_o = free_valid_i || take_i || never_used_take || store_read || return_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -23,7 +23,9 @@ module cj_switch_alloc #(
     output cj_pkg::in_grant_t   [NumPorts-1:0]               sa_grant_o,
     output cj_pkg::xbar_grant_t [ NumRows-1:0][NumPorts-1:0] xbar_grant_o,
     output logic                [NumPorts-1:0][  NumVcs-1:0] draw_o,
-    output logic                [NumPorts-1:0][  NumVcs-1:0] release_o
+    output logic                [NumPorts-1:0][  NumVcs-1:0] release_o,
+    input  logic                [NumPorts-1:0]               slice_clk_i,
+    output logic                [NumPorts-1:0]               slice_active_o
 );
 
   import cj_pkg::*;
@@ -53,7 +55,7 @@ module cj_switch_alloc #(
     cj_sa_input_pick #(
         .Cfg(Cfg)
     ) u_pick (
-        .clk_i        (clk_i),
+        .clk_i        (slice_clk_i[i]),
         .rst_ni       (rst_ni),
         .cand_i       (cand_i[i]),
         .avoid_valid_i(avoid_valid_i[i]),
@@ -118,7 +120,7 @@ module cj_switch_alloc #(
       cj_age_arb #(
           .N(Subswitch)
       ) u_pick (
-          .clk_i        (clk_i),
+          .clk_i        (slice_clk_i[o]),
           .rst_ni       (rst_ni),
           .req_i        (row_request),
           .nonspec_i    (nonspec),
@@ -148,6 +150,22 @@ module cj_switch_alloc #(
     assign granted[i] = by_output != '0;
     assign sa_grant_o[i].valid = granted[i];
     assign sa_grant_o[i].vc = pick_vc[i];
+  end
+
+  // Slice p is input p's pick and the row picks of output p
+  for (genvar p = 0; p < NumPorts; p++) begin : g_slice
+    logic [  NumVcs-1:0] cand_valid;
+    logic [NumPorts-1:0] names_output;
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      assign cand_valid[v] = cand_i[p][v].valid;
+    end
+
+    for (genvar i = 0; i < NumPorts; i++) begin : g_input
+      assign names_output[i] = request[i] && pick_port[i] == PortWidth'(p);
+    end
+
+    assign slice_active_o[p] = cand_valid != '0 || pick_valid[p] || names_output != '0;
   end
 
   // Credit draws and released output VCs

@@ -15,7 +15,9 @@ module cj_vc_alloc #(
     output cj_pkg::in_grant_t [NumPorts-1:0]             va_offer_o,
     output cj_pkg::in_grant_t [NumPorts-1:0]             va_grant_o,
     output logic              [NumPorts-1:0][NumVcs-1:0] held_o,
-    output logic              [NumPorts-1:0]             request_port_o
+    output logic              [NumPorts-1:0]             request_port_o,
+    input  logic              [NumPorts-1:0]             slice_clk_i,
+    output logic              [NumPorts-1:0]             slice_active_o
 );
 
   import cj_pkg::*;
@@ -62,7 +64,7 @@ module cj_vc_alloc #(
     cj_age_arb #(
         .N(NumVcs)
     ) u_pick (
-        .clk_i        (clk_i),
+        .clk_i        (slice_clk_i[i]),
         .rst_ni       (rst_ni),
         .req_i        (eligible),
         .nonspec_i    ('1),
@@ -77,27 +79,40 @@ module cj_vc_alloc #(
     assign va_offer_o[i].valid = pick_valid;
     assign va_offer_o[i].vc = VcWidth'(pick_index);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    // Offer register, on this slice's clock
+    logic                 valid_q;
+    logic [  VcWidth-1:0] vc_q;
+    logic [PortWidth-1:0] port_q;
+    logic [  VcWidth-1:0] out_vc_q;
+    logic [RankWidth-1:0] rank_q;
+
+    always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
       if (!rst_ni) begin
-        offer_valid_q[i] <= 1'b0;
+        valid_q <= 1'b0;
       end else begin
-        offer_valid_q[i] <= pick_valid;
+        valid_q <= pick_valid;
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
       if (!rst_ni) begin
-        offer_vc_q[i]     <= '0;
-        offer_port_q[i]   <= '0;
-        offer_out_vc_q[i] <= '0;
-        offer_rank_q[i]   <= '0;
+        vc_q     <= '0;
+        port_q   <= '0;
+        out_vc_q <= '0;
+        rank_q   <= '0;
       end else if (pick_valid) begin
-        offer_vc_q[i]     <= VcWidth'(pick_index);
-        offer_port_q[i]   <= picked.port;
-        offer_out_vc_q[i] <= picked.out_vc;
-        offer_rank_q[i]   <= picked.rank;
+        vc_q     <= VcWidth'(pick_index);
+        port_q   <= picked.port;
+        out_vc_q <= picked.out_vc;
+        rank_q   <= picked.rank;
       end
     end
+
+    assign offer_valid_q[i]  = valid_q;
+    assign offer_vc_q[i]     = vc_q;
+    assign offer_port_q[i]   = port_q;
+    assign offer_out_vc_q[i] = out_vc_q;
+    assign offer_rank_q[i]   = rank_q;
   end
 
   // A head granted an output VC in the previous cycle is filtered here, because
@@ -124,7 +139,7 @@ module cj_vc_alloc #(
     cj_age_arb #(
         .N(NumPorts)
     ) u_pick (
-        .clk_i        (clk_i),
+        .clk_i        (slice_clk_i[o]),
         .rst_ni       (rst_ni),
         .req_i        (request),
         .nonspec_i    ('1),
@@ -153,12 +168,30 @@ module cj_vc_alloc #(
 
   // Output VC ownership. A one-flit packet is acquired and released in the same
   // cycle and ends up free.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else if (acquire != '0 || release_i != '0) begin
-      held_q <= (held_q | acquire) & ~release_i;
+  for (genvar o = 0; o < NumPorts; o++) begin : g_held
+    logic [NumVcs-1:0] output_held_q;
+
+    always_ff @(posedge slice_clk_i[o] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        output_held_q <= '0;
+      end else if (acquire[o] != '0 || release_i[o] != '0) begin
+        output_held_q <= (output_held_q | acquire[o]) & ~release_i[o];
+      end
     end
+
+    assign held_q[o] = output_held_q;
+  end
+
+  // Slice p is input p's pick and output p's pick with its VC ownership
+  for (genvar p = 0; p < NumPorts; p++) begin : g_slice
+    logic [NumVcs-1:0] cand_valid;
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      assign cand_valid[v] = cand_i[p][v].valid;
+    end
+
+    assign slice_active_o[p] = cand_valid != '0 || offer_valid_q[p] || g_output[p].request != '0
+        || release_i[p] != '0;
   end
 
   assign held_o = held_q;

@@ -18,11 +18,11 @@ module cj_xbar_output #(
     output logic                [ NumRows-1:0] col_free_o,
     output cj_pkg::flit_t                      out_flit_o,
     input  logic                               out_ready_i,
-    output logic                               pending_o
+    output logic                               pending_o,
+    input  logic                               column_clk_i,
+    output logic                               active_o
 );
 
-  logic                                            gated_clk;
-  logic                                            active;
   logic          [      NumRows-1:0]               row_active;
   logic          [      NumRows-1:0]               row_pending;
   logic          [      NumRows-1:0]               row_match;
@@ -56,17 +56,10 @@ module cj_xbar_output #(
   assign pop       = out_flit_o.valid && out_ready_i;
   assign row_pop   = pop ? row_match : '0;
   assign pending_o = |row_pending;
-  assign active    = |row_active;
+  assign active_o  = |row_active;
 
-  // Parent gate of the column, open during reset like the buffer gates
-  cj_clock_gate u_clock_gate (
-      .clk_i    (clk_i),
-      .en_i     (active || !rst_ni),
-      .test_en_i(1'b0),
-      .clk_o    (gated_clk)
-  );
-
-  always_ff @(posedge gated_clk or negedge rst_ni) begin
+  // Sequence counters, on the column's parent clock
+  always_ff @(posedge column_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_seq_q  <= '0;
       drain_seq_q <= '0;
@@ -84,7 +77,7 @@ module cj_xbar_output #(
         .Cfg     (Cfg),
         .SeqWidth(SeqWidth)
     ) u_buffer (
-        .clk_i      (gated_clk),
+        .clk_i      (column_clk_i),
         .rst_ni     (rst_ni),
         .grant_i    (grant_i[r]),
         .grant_seq_i(row_seq[r]),

@@ -49,8 +49,21 @@ module alloc_env #(
   logic        [NumPorts-1:0][  NumVcs-1:0] release_vc;
   in_grant_t   [NumPorts-1:0]               va_offer;
   logic                                     dut_rst_n;
+  logic        [NumPorts-1:0]               slice_clk;
+  logic        [NumPorts-1:0]               va_active;
+  logic        [NumPorts-1:0]               sa_active;
 
   assign dut_rst_n = rst_ni && start_i;
+
+  // Slice clocks gated as in the router, so a missing enable loses state here
+  for (genvar p = 0; p < NumPorts; p++) begin : g_slice_gate
+    cj_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (va_active[p] || sa_active[p] || !dut_rst_n),
+        .test_en_i(1'b0),
+        .clk_o    (slice_clk[p])
+    );
+  end
 
   cj_vc_alloc #(
       .Cfg(Cfg)
@@ -62,7 +75,9 @@ module alloc_env #(
       .va_offer_o    (va_offer),
       .va_grant_o    (va_grant),
       .held_o        (held),
-      .request_port_o(request_port)
+      .request_port_o(request_port),
+      .slice_clk_i   (slice_clk),
+      .slice_active_o(va_active)
   );
 
   cj_switch_alloc #(
@@ -81,7 +96,9 @@ module alloc_env #(
       .sa_grant_o   (sa_grant),
       .xbar_grant_o (xbar_grant),
       .draw_o       (draw),
-      .release_o    (release_vc)
+      .release_o    (release_vc),
+      .slice_clk_i   (slice_clk),
+      .slice_active_o(sa_active)
   );
 
   // Model state

@@ -21,6 +21,18 @@ module xbar_env #(
   flit_t [NumPorts-1:0] out_flit;
   logic [NumPorts-1:0] out_ready;
   logic [NumPorts-1:0] pending;
+  logic [NumPorts-1:0] column_clk;
+  logic [NumPorts-1:0] column_active;
+
+  // Parent gates as the router's power manager makes them
+  for (genvar o = 0; o < NumPorts; o++) begin : g_column_gate
+    cj_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (column_active[o] || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (column_clk[o])
+    );
+  end
 
   cj_crossbar #(
       .Cfg(Cfg)
@@ -32,7 +44,9 @@ module xbar_env #(
       .row_flit_i (row_flit),
       .out_flit_o (out_flit),
       .out_ready_i(out_ready),
-      .pending_o  (pending)
+      .pending_o  (pending),
+      .column_clk_i(column_clk),
+      .active_o   (column_active)
   );
 
   // Reference state

@@ -67,11 +67,15 @@ module tb;
       .credit_used_o   (credit_used)
   );
 
-  // Crossbar clock-gate enables, which must be low while the router idles
-  logic [NumPorts-1:0] column_active;
-  for (genvar o = 0; o < NumPorts; o++) begin : g_gate
-    assign column_active[o] = dut.u_crossbar.g_output[o].u_output.active;
-  end
+  // Clock-gate enables of the router, which must be low while it idles
+  logic [4*NumPorts:0] gate_enable;
+  assign gate_enable = {
+    dut.u_power_mgr.input_enable,
+    dut.u_power_mgr.alloc_enable,
+    dut.u_power_mgr.column_enable,
+    dut.u_power_mgr.output_enable,
+    dut.u_power_mgr.status_enable
+  };
 
   initial begin
     clk = 1'b0;
@@ -396,8 +400,8 @@ module tb;
       $error("outputs not asleep: req %b ack %b", sleep_req, sleep_ack);
       errors++;
     end
-    if (column_active !== '0) begin
-      $error("crossbar clock gates enabled while asleep: %b", column_active);
+    if (gate_enable !== '0) begin
+      $error("router clock gates enabled while asleep: %b", gate_enable);
       errors++;
     end
     latency_bound = (7 + WakeLatency > 8) ? 7 + WakeLatency : 8;
