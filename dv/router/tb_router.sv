@@ -103,6 +103,57 @@ module tb;
     );
   end
 
+  // A port holding a received flit whose credit has not come back must not report
+  // link ready. Sampled on the falling edge, after the link models have counted.
+  int ready_checks;
+  int owed_now[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_ready_check
+    int owed_last;
+
+    always @(negedge clk) begin
+      int owed;
+      owed = 0;
+      for (int v = 0; v < NumVcs; v++) owed += gen_link[p].link.delivered[v] - gen_link[p].link.returned[v];
+      if (rst_n && owed > 0 && owed_last > 0) begin
+        ready_checks++;
+        if (link_ready[p])
+          board.error($sformatf("port %0d: link ready with %0d received flits not yet credited", p, owed));
+      end
+      owed_last = rst_n ? owed : 0;
+      owed_now[p] = owed_last;
+    end
+  end
+
+  // With one packet in the router at a time, a sleep request must not rise once a
+  // head for that output has passed the receive register. The request seen at edge
+  // E was decided from the cycle before E - 1, so it is held against the packets
+  // inside after edge E - 2.
+  bit check_sleep;
+  int in_router[NumPorts];
+  int in_router_last[NumPorts];
+  int in_router_before[NumPorts];
+  logic [NumPorts-1:0] sleep_req_last;
+  int sleep_checks;
+
+  always @(posedge clk) begin
+    for (int o = 0; o < NumPorts; o++) begin
+      if (check_sleep && tx_sleep_req[o] && !sleep_req_last[o]) begin
+        sleep_checks++;
+        if (in_router_before[o] > 0) board.error($sformatf("output %0d: sleep request rose with a packet for it inside", o));
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      head_t head;
+      head = head_t'(rx_flit[p].data);
+      if (rx_flit[p].valid && rx_flit[p].head && link_up[p]) in_router[head.lookahead]++;
+      if (tx_flit[p].valid && tx_flit[p].tail) in_router[p]--;
+    end
+    in_router_before  = in_router_last;
+    in_router_last    = in_router;
+    sleep_req_last = tx_sleep_req;
+  end
+
   // Packet generation
 
   function automatic logic [FlitWidth-1:0] random_data();
@@ -495,6 +546,7 @@ module tb;
       setting[p].hold_cycles = 0;
       setting[p].wake_worst = 1;
     end
+    check_sleep = 1;
     for (int n = 0; n < packets_per_port; n++) begin
       cj_packet packet;
       int in_port;
@@ -518,6 +570,85 @@ module tb;
     $display("wake: worst head latency %0d cycles with wake latency %0d, %0d of %0d packets found their port asleep",
              worst, wake, asleep, packets_per_port);
     if (asleep == 0) board.error("no packet met a sleeping port");
+  endtask
+
+  // A head arriving in every phase of the idle timer's expiry. Each trial makes the
+  // output busy with one packet, waits a swept gap and sends the probe packet.
+  task automatic run_expiry();
+    int outs[$];
+    int gaps;
+    int worst;
+    int wake;
+    wake = int'(cfg.wake_latency);
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].cable_delay = 0;
+      setting[p].credit_delay = 0;
+      setting[p].send_percent = 100;
+      setting[p].release_percent = 100;
+      setting[p].hold_cycles = 0;
+      setting[p].wake_worst = 1;
+    end
+    foreach (locals[i]) if (enabled(locals[i])) outs.push_back(locals[i]);
+    foreach (globals[i]) if (enabled(globals[i])) outs.push_back(globals[i]);
+    outs.push_back(terminals[0]);
+    gaps = int'(cfg.idle_time) + 8;
+    worst = 0;
+    check_sleep = 1;
+    foreach (outs[o]) begin
+      for (int gap = 0; gap < gaps; gap++) begin
+        cj_packet packet;
+        int in_port;
+        do in_port = $urandom % NumPorts; while (!enabled(in_port) || in_port == Cfg.loop_port);
+        packet = make_packet(in_port, outs[o], 0);
+        push(packet);
+        while (!board.records.exists(packet.id) || !board.records[packet.id].done) wait_cycles(1);
+        wait_cycles(gap);
+        do in_port = $urandom % NumPorts; while (!enabled(in_port) || in_port == Cfg.loop_port);
+        packet = make_packet(in_port, outs[o], 0);
+        push(packet);
+        while (!board.records.exists(packet.id) || !board.records[packet.id].done) wait_cycles(1);
+        if (board.last_head_latency > worst) worst = int'(board.last_head_latency);
+        if (board.last_head_latency > wake + 6)
+          board.error($sformatf("output %0d, gap %0d: head took %0d cycles, wake latency %0d", outs[o], gap,
+                                board.last_head_latency, wake));
+      end
+    end
+    drain();
+    check_sleep = 0;
+    $display("expiry: %0d outputs x %0d gaps, worst head latency %0d cycles with wake latency %0d", outs.size(),
+             gaps, worst, wake);
+    $display("expiry: %0d sleep requests checked against the packets inside", sleep_checks);
+    if (sleep_checks == 0) board.error("no sleep request rose during the sweep");
+  endtask
+
+  // Flits held in one input port behind a stalled output; link ready must stay low
+  // until they have left and been credited.
+  task automatic run_ready();
+    int victim;
+    int target;
+    int held_cycles;
+    victim = locals[0];
+    target = locals[1];
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].cable_delay = 0;
+      setting[p].credit_delay = 0;
+      setting[p].send_percent = 100;
+      setting[p].hold_cycles = 0;
+    end
+    setting[target].release_percent = 0;
+    for (int n = 0; n < packets_per_port; n++) push(make_packet(victim, target, 0));
+    held_cycles = 0;
+    for (int t = 0; t < 400; t++) begin
+      wait_cycles(1);
+      if (owed_now[victim] > 0) held_cycles++;
+    end
+    if (held_cycles < 300) board.error($sformatf("port %0d held flits in only %0d of 400 cycles", victim, held_cycles));
+    if (link_ready[victim]) board.error($sformatf("port %0d: link ready with flits buffered", victim));
+    setting[target].release_percent = 100;
+    drain();
+    wait_cycles(4);
+    if (!link_ready[victim]) board.error($sformatf("port %0d: link ready low after the drain", victim));
+    $display("ready: port %0d held flits for %0d cycles, %0d link ready checks", victim, held_cycles, ready_checks);
   endtask
 
   // Cycle watchdog
@@ -559,6 +690,7 @@ module tb;
     model = new(cfg, Cfg.loop_port);
     board = new(model, NumPorts, NumVcs);
     board.verbose = $test$plusargs("verbose");
+    check_sleep = 0;
     monitor = board;
     case (scenario)
       "random": set_links(24, 20, 30, 60);
@@ -586,6 +718,8 @@ module tb;
       "linkdown": run_linkdown();
       "latency": run_latency();
       "wake": run_wake();
+      "expiry": run_expiry();
+      "ready": run_ready();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
