@@ -310,7 +310,10 @@ module cj_ep_netif #(
       .credit_i   (tx_credit_i),
       .can_send_o (can_send),
       .used_o     (credits_used),
-      .idle_o     (credits_home)
+      .idle_o     (credits_home),
+      /* verilator lint_off PINCONNECTEMPTY */  // the interface's clock is not gated per counter
+      .active_o   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Ejection

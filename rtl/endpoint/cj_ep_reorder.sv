@@ -136,7 +136,9 @@ module cj_ep_reorder #(
         .avoid_valid_o  (avoid_valid[m]),
         .avoid_bank_o   (avoid_bank[m]),
         /* verilator lint_off PINCONNECTEMPTY */  // bellow conflicts are counted in the router only
-        .conflict_o     ()
+        .conflict_o     (),
+        // The bellow's pending write matters only to a clock gate around the memory
+        .busy_o         ()
         /* verilator lint_on PINCONNECTEMPTY */
     );
   end
