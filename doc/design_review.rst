@@ -33,7 +33,7 @@ covers it yet.
      - The port is busy while an output VC is held, a flit for it is in the crossbar or transmit register,
        an allocation request names it or a receive register holds a head for it. The timer stays clear until
        the handshake is back to both low.
-     - router_level
+     - router_level (expiry scenario, idle times 1 and 2)
    * - D3
      - high
      - Group reset under full load with 255-cycle cables. Flits and credits sent before the reset arrive
@@ -93,7 +93,8 @@ covers it yet.
      - Nothing is clocked without an event. Configuration registers load on APB writes, counters on
        increments, idle timers stop in sleep, sleep time comes from a time base and stamps, and column-buffer
        gates sit behind a parent gate per output.
-     - no test yet (idle-power run and clock-gate enable check)
+     - router_smoke (router gate enables low while asleep), group_level (quiet scenario). The idle-power run
+       has not been made.
    * - D11
      - high
      - A blocked class starves the other. With 13 request flits held in a 16-flit ejection buffer, read

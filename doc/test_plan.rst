@@ -40,9 +40,17 @@ Router and endpoint tests
 router_level runs one cj_router with link models on every port (programmable cable delay, credit lane,
 sleep protocol checks) and a reference route model. It checks that no flit is lost or duplicated, that
 credits stay in bounds, that VCs never decrease, that each packet leaves on the port the route model gives,
-zero-load latency for every hop type, the wake bound (idle times 4 and 6 so far), hot spots, drops to
-disabled ports and link restart with poisoned tails. Idle times 1 and 2 with heads arriving around the timer's
-expiry, and the progressive re-evaluation latency, are still to be added. router_full is the same testbench at
+zero-load latency for every hop type, the wake bound at wake latencies of 8, 30, 64 and 200 cycles, hot
+spots, drops to disabled ports and link restart with poisoned tails. In every scenario a port that holds a
+received flit whose credit has not come back must not report link ready. The expiry scenario sweeps the gap
+between two packets for one output over every phase of the idle timer, with idle times 1 and 2, and checks
+that no sleep request rises once the second head has passed the receive register. The ready scenario holds
+flits in one input behind a stalled output and checks link ready before and after the drain. The
+progressive re-evaluation latency is still to be added.
+
+group_level also runs a quiet scenario. After mixed traffic has stopped and every link port of the group
+sleeps, probes bound into every cj_clock_gate, cj_sram_sp and cj_rf_1r1w of the four nodes must see no enable
+high for 5,000 cycles. router_full is the same testbench at
 the product size, run by ``make test-product``.
 
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model

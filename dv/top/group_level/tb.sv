@@ -520,6 +520,27 @@ module tb;
     end
   endtask
 
+  // Traffic, then every link asleep, then a window in which no enable may rise
+  task automatic run_quiet();
+    int window;
+    bit asleep;
+    window = 5000;
+    void'($value$plusargs("quiet_window=%d", window));
+    for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, 12'h024, 24, 0));
+    wait_apb();
+    set_masters('{1, 3, 0, 0, 1}, bursts);
+    wait_traffic();
+    do begin
+      @(posedge clk);
+      asleep = 1;
+      for (int r = 0; r < NumRouters; r++) foreach (UsedPorts[i]) if (!sleep_ack[r][UsedPorts[i]]) asleep = 0;
+    end while (!asleep);
+    group_quiet_pkg::open_window();
+    repeat (window) @(posedge clk);
+    if (group_quiet_pkg::close_window(window) != 0) fail("enables rose with traffic stopped and links asleep");
+    else pass_check();
+  endtask
+
   initial begin
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -572,6 +593,7 @@ module tb;
       "hot": run_hot_cluster();
       "apb": run_apb();
       "reset": run_reset();
+      "quiet": run_quiet();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     final_checks();

@@ -2,4 +2,5 @@
 dv/common/cj_link_pkg.sv
 dv/endpoint/ep_ref_pkg.sv
 dv/top/group_pkg.sv
+dv/top/group_quiet.sv
 dv/top/group_level/tb.sv

@@ -1,0 +1,77 @@
+// Idle quiet check: probes bound into every clock gate, SRAM and register file
+package group_quiet_pkg;
+
+  bit watching;
+  int watched[string];
+  int loud[string];
+
+  function automatic void add_probe(string kind);
+    if (watched.exists(kind)) watched[kind]++;
+    else watched[kind] = 1;
+  endfunction
+
+  function automatic void enable_seen(string name);
+    if (loud.exists(name)) loud[name]++;
+    else loud[name] = 1;
+  endfunction
+
+  function automatic void open_window();
+    loud.delete();
+    watching = 1;
+  endfunction
+
+  // Prints every enable that rose in the window and returns how many there were
+  function automatic int close_window(longint cycles);
+    int probes;
+    watching = 0;
+    probes = 0;
+    foreach (watched[kind]) begin
+      $display("quiet: %0d %s enables watched over %0d cycles", watched[kind], kind, cycles);
+      probes += watched[kind];
+    end
+    foreach (loud[name]) $display("quiet: %s high in %0d cycles", name, loud[name]);
+    if (probes == 0) begin
+      $display("quiet: no probe is bound, so nothing was checked");
+      return 1;
+    end
+    return loud.size();
+  endfunction
+
+endpackage
+
+module group_quiet_probe #(
+    parameter string Kind = "clock gate"
+) (
+    input logic clk_i,
+    input logic enable_i
+);
+
+  initial group_quiet_pkg::add_probe(Kind);
+
+  // An unknown enable counts as high
+  always @(posedge clk_i) begin
+    if (group_quiet_pkg::watching && enable_i !== 1'b0) group_quiet_pkg::enable_seen($sformatf("%m"));
+  end
+
+endmodule
+
+bind cj_clock_gate group_quiet_probe #(
+    .Kind("clock gate")
+) u_quiet_probe (
+    .clk_i   (clk_i),
+    .enable_i(en_i || test_en_i)
+);
+
+bind cj_sram_sp group_quiet_probe #(
+    .Kind("SRAM chip")
+) u_quiet_probe (
+    .clk_i   (clk_i),
+    .enable_i(ce_i)
+);
+
+bind cj_rf_1r1w group_quiet_probe #(
+    .Kind("register file")
+) u_quiet_probe (
+    .clk_i   (clk_i),
+    .enable_i(we_i || re_i)
+);
