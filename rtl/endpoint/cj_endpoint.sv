@@ -38,6 +38,9 @@ module cj_endpoint #(
   logic  initiator_drained;
   logic  target_idle;
   logic  netif_idle;
+  logic  target_active;
+  logic  target_clk;
+  logic  netif_clk;
 
   // Initiator side
   cj_ep_initiator #(
@@ -69,7 +72,7 @@ module cj_endpoint #(
       .axi_resp_t(axi_resp_t),
       .TermIndex (TermIndex)
   ) u_target (
-      .clk_i      (clk_i),
+      .clk_i      (target_clk),
       .rst_ni     (rst_ni),
       .cfg_i      (cfg_i),
       .req_flit_i (target_in_flit),
@@ -79,7 +82,8 @@ module cj_endpoint #(
       .mst_req_o  (mst_req_o),
       .mst_resp_i (mst_resp_i),
       .drop_o     (event_lifetime_drop_o),
-      .idle_o     (target_idle)
+      .idle_o     (target_idle),
+      .active_o   (target_active)
   );
 
   // Network interface
@@ -87,7 +91,7 @@ module cj_endpoint #(
       .Cfg      (Cfg),
       .TermIndex(TermIndex)
   ) u_netif (
-      .clk_i             (clk_i),
+      .clk_i             (netif_clk),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .inject_req_flit_i (request_flit),
@@ -107,6 +111,40 @@ module cj_endpoint #(
   );
 
   assign drained_o = initiator_drained && target_idle && netif_idle;
+
+  // Section clock gates
+  // As in the initiator, each enable is the section's work plus the valids that start new work.
+  // The network interface counts as busy until every credit is home.
+  logic started_q;
+  logic target_enable;
+  logic netif_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (!started_q) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign target_enable = !rst_ni || !started_q || target_active || target_in_flit.valid
+      || mst_resp_i.b_valid || mst_resp_i.r_valid;
+  assign netif_enable = !rst_ni || !started_q || !netif_idle || request_flit.valid
+      || target_out_flit.valid || rx_flit_i.valid || tx_credit_i.valid;
+
+  cj_clock_gate u_target_gate (
+      .clk_i    (clk_i),
+      .en_i     (target_enable),
+      .test_en_i(1'b0),
+      .clk_o    (target_clk)
+  );
+
+  cj_clock_gate u_netif_gate (
+      .clk_i    (clk_i),
+      .en_i     (netif_enable),
+      .test_en_i(1'b0),
+      .clk_o    (netif_clk)
+  );
 
   if (TermIndex >= Cfg.num_terminals) begin : g_bad_terminal
     $error("cj_endpoint: terminal %0d is not a cluster terminal", TermIndex);

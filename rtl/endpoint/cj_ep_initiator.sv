@@ -39,12 +39,15 @@ module cj_ep_initiator #(
   logic                       release_valid;
   logic     [  HashWidth-1:0] release_hash;
   logic                       request_idle;
+  logic                       request_clk;
+  logic                       track_clk;
+  logic                       reorder_clk;
 
   cj_ep_request #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t)
   ) u_request (
-      .clk_i             (clk_i),
+      .clk_i             (request_clk),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .terminal_i        (terminal_i),
@@ -89,11 +92,13 @@ module cj_ep_initiator #(
   ep_deliver_t [          1:0] free_info;
   logic                        track_empty;
   logic                        reorder_idle;
+  logic                        track_active;
+  logic                        reorder_active;
 
   cj_ep_track #(
       .Cfg(Cfg)
   ) u_track (
-      .clk_i             (clk_i),
+      .clk_i             (track_clk),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .alloc_valid_i     (alloc_valid),
@@ -126,7 +131,8 @@ module cj_ep_initiator #(
       .free_info_i       (free_info),
       .event_timeout_o   (event_timeout_o),
       .event_late_o      (event_late_o),
-      .empty_o           (track_empty)
+      .empty_o           (track_empty),
+      .active_o          (track_active)
   );
 
   cj_ep_reorder #(
@@ -134,7 +140,7 @@ module cj_ep_initiator #(
       .axi_req_t (axi_req_t),
       .axi_resp_t(axi_resp_t)
   ) u_reorder (
-      .clk_i             (clk_i),
+      .clk_i             (reorder_clk),
       .rst_ni            (rst_ni),
       .resp_flit_i       (resp_flit_i),
       .resp_ready_o      (resp_ready_o),
@@ -163,10 +169,57 @@ module cj_ep_initiator #(
       .r_valid_o         (axi_resp_o.r_valid),
       .b_o               (axi_resp_o.b),
       .b_valid_o         (axi_resp_o.b_valid),
-      .idle_o            (reorder_idle)
+      .idle_o            (reorder_idle),
+      .active_o          (reorder_active)
   );
 
   assign drained_o = request_idle && track_empty && reorder_idle;
+
+  // Section clock gates
+  // Each enable is the section's own work plus the valids that start new work, in the cycle they
+  // are presented, so the edge that takes a transfer is never gated. The gates stay open through
+  // reset and the first cycle after it, which lets the ready flags of every section come up.
+  logic started_q;
+  logic request_enable;
+  logic track_enable;
+  logic reorder_enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (!started_q) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign request_enable = !rst_ni || !started_q || !request_idle || axi_req_i.aw_valid
+      || axi_req_i.ar_valid || release_valid;
+  assign track_enable = !rst_ni || !started_q || track_active || alloc_valid || rx_flit.valid
+      || ready_pop != '0 || line_read != '0 || free_valid != '0;
+  assign reorder_enable = !rst_ni || !started_q || reorder_active || resp_flit_i.valid
+      || write_valid || ready_valid != '0 || (axi_resp_o.r_valid && axi_req_i.r_ready)
+      || (axi_resp_o.b_valid && axi_req_i.b_ready);
+
+  cj_clock_gate u_request_gate (
+      .clk_i    (clk_i),
+      .en_i     (request_enable),
+      .test_en_i(1'b0),
+      .clk_o    (request_clk)
+  );
+
+  cj_clock_gate u_track_gate (
+      .clk_i    (clk_i),
+      .en_i     (track_enable),
+      .test_en_i(1'b0),
+      .clk_o    (track_clk)
+  );
+
+  cj_clock_gate u_reorder_gate (
+      .clk_i    (clk_i),
+      .en_i     (reorder_enable),
+      .test_en_i(1'b0),
+      .clk_o    (reorder_clk)
+  );
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

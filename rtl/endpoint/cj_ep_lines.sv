@@ -32,10 +32,13 @@ module cj_ep_lines #(
     output cj_pkg::resp_e       [           1:0]                 line_resp_o,
     input  logic                [           1:0]                 retire_read_i,
     input  logic                [IndexWidth-1:0]                 retire_index_i,
-    output logic                [           1:0][IndexWidth-1:0] retire_next_o
+    output logic                [           1:0][IndexWidth-1:0] retire_next_o,
+    output logic                                                 busy_o
 );
 
   import cj_pkg::*;
+
+  logic [1:0] ready_busy;
 
   // Each file copy is written only for lines of its own direction, and the response side and the
   // retire stage each read their own copy of the next pointers.
@@ -114,10 +117,13 @@ module cj_ep_lines #(
         .pop_ready_i (ready_pop_i[d]),
         .pop_data_o  (ready_index_o[d]),
         /* verilator lint_off PINCONNECTEMPTY */  // at most one ready burst per entry
-        .count_o     ()
+        .count_o     (),
         /* verilator lint_on PINCONNECTEMPTY */
+        .busy_o      (ready_busy[d])
     );
   end
+
+  assign busy_o = |ready_busy;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -561,6 +561,9 @@ module cj_ep_netif #(
         rx_valid_q && rx_class == c[0] |-> slot_free_q[c] != '0);
     a_desc_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(desc_count) <= Slots);
+    a_bank_read_for_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_bank[0].u_bank.re_i || g_bank[1].u_bank.re_i |-> desc_valid && !desc.poison && space);
 `endif
   end
 

@@ -45,7 +45,8 @@ module cj_ep_reorder #(
     output logic                                                        r_valid_o,
     output cj_pkg::axi_b_t                                              b_o,
     output logic                                                        b_valid_o,
-    output logic                                                        idle_o
+    output logic                                                        idle_o,
+    output logic                                                        active_o
 );
 
   import cj_pkg::*;
@@ -88,7 +89,9 @@ module cj_ep_reorder #(
       ready_q    <= 1'b0;
       rx_valid_q <= 1'b0;
     end else begin
-      ready_q    <= 1'b1;
+      if (!ready_q) begin
+        ready_q <= 1'b1;
+      end
       rx_valid_q <= resp_flit_i.valid && ready_q;
     end
   end
@@ -352,6 +355,23 @@ module cj_ep_reorder #(
   assign idle_o = !rx_valid_q && cur_valid_q == '0 && fetched_q == '0 && !read_valid_q
       && !meta_valid_q && !r_valid_o && !b_valid_o;
 
+  // A write can sit in a bellow only if the cycle before had a write or a read, and a read is
+  // still seen in meta_valid_q, so we keep the last write to hold the clock for the drain.
+  logic write_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_last_q <= 1'b0;
+    end else if (write_valid_i || write_last_q) begin
+      write_last_q <= write_valid_i;
+    end
+  end
+
+  // Work that moves without a new input. Beats held in the R and B queues move only on the
+  // master's ready, which the parent adds to the gate enable.
+  assign active_o = rx_valid_q || cur_valid_q != '0 || fetched_q != '0 || read_valid_q
+      || meta_valid_q || write_last_q;
+
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
@@ -363,6 +383,12 @@ module cj_ep_reorder #(
   assert property (b_valid_o && !axi_req_i.b_ready |=> b_valid_o && $stable(b_o));
   a_resp_always_sinks :
   assert property (##1 resp_ready_o);
+
+  // Data memory access only for an arrived data flit or an issued R beat
+  a_write_follows_arrival :
+  assert property (write_valid_i |-> $past(rx_valid_q));
+  a_read_for_beat :
+  assert property (read_valid_q |-> $past(cur_valid_q[0]));
 `endif
 
 endmodule

@@ -12,7 +12,8 @@ module cj_ep_ring #(
     output logic                  pop_valid_o,
     input  logic                  pop_ready_i,
     output logic [     Width-1:0] pop_data_o,
-    output logic [CountWidth-1:0] count_o
+    output logic [CountWidth-1:0] count_o,
+    output logic                  busy_o
 );
 
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
@@ -49,8 +50,12 @@ module cj_ep_ring #(
       if (read_issue) begin
         read_ptr_q <= (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
       end
-      stored_q <= stored_q + CountWidth'(push_valid_i) - CountWidth'(read_issue);
-      total_q  <= total_q + CountWidth'(push_valid_i) - CountWidth'(pop);
+      if (push_valid_i != read_issue) begin
+        stored_q <= stored_q + CountWidth'(push_valid_i) - CountWidth'(read_issue);
+      end
+      if (push_valid_i != pop) begin
+        total_q <= total_q + CountWidth'(push_valid_i) - CountWidth'(pop);
+      end
     end
   end
 
@@ -84,6 +89,9 @@ module cj_ep_ring #(
 
   assign count_o = total_q;
 
+  // Prefetch still moving without a push or pop
+  assign busy_o  = read_issue || read_pending_q;
+
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
@@ -91,6 +99,8 @@ module cj_ep_ring #(
   assert property (push_valid_i |-> stored_q < CountWidth'(Depth));
   a_prefetch_room :
   assert property (read_pending_q |-> prefetch_ready);
+  a_read_behind_write :
+  assert property (read_issue |-> read_ptr_q != write_ptr_q || 32'(stored_q) == Depth);
 `endif
 
 endmodule

@@ -33,7 +33,8 @@ module cj_ep_target #(
     output axi_req_t            mst_req_o,
     input  axi_resp_t           mst_resp_i,
     output logic                drop_o,
-    output logic                idle_o
+    output logic                idle_o,
+    output logic                active_o
 );
 
   import cj_pkg::*;
@@ -500,6 +501,11 @@ module cj_ep_target #(
 
   assign idle_o = &free_q && !hold_valid_q && !ar_valid_q && !aw_valid_q && !w_valid_q
       && !b_valid_q && r_count_q == '0 && emit_count_q == '0;
+
+  // Outstanding memory transactions and a lone R beat wait for the memory's valids, which
+  // open the clock gate by themselves
+  assign active_o = hold_valid_q || ar_valid_q || aw_valid_q || w_valid_q || b_valid_q
+      || r_count_q == 2'd2 || emit_count_q != '0;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

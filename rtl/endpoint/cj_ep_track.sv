@@ -51,7 +51,8 @@ module cj_ep_track #(
     input  cj_pkg::ep_deliver_t [                    1:0]                 free_info_i,
     output logic                                                          event_timeout_o,
     output logic                                                          event_late_o,
-    output logic                                                          empty_o
+    output logic                                                          empty_o,
+    output logic                                                          active_o
 );
 
   import cj_pkg::*;
@@ -111,6 +112,8 @@ module cj_ep_track #(
   index_t                                    free_index;
   logic         [           TagGenWidth-1:0] free_generation;
   logic         [              IndexWidth:0] in_use_q;
+  logic                                      free_ring_busy;
+  logic                                      lines_busy;
 
   assign alloc_possible = free_ring_valid || never_used_q != (IndexWidth + 1)'(Entries);
   assign alloc_index = free_ring_valid ? free_ring_data[IndexWidth-1:0] : IndexWidth'(never_used_q);
@@ -137,8 +140,9 @@ module cj_ep_track #(
       .pop_ready_i (free_ring_pop),
       .pop_data_o  (free_ring_data),
       /* verilator lint_off PINCONNECTEMPTY */  // the free list never holds more than the table
-      .count_o     ()
+      .count_o     (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .busy_o      (free_ring_busy)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,7 +157,9 @@ module cj_ep_track #(
       if (alloc_fire) begin
         leader_q <= alloc_leader;
       end
-      in_use_q <= in_use_q + (IndexWidth + 1)'(alloc_fire) - (IndexWidth + 1)'(free_fire);
+      if (alloc_fire != free_fire) begin
+        in_use_q <= in_use_q + (IndexWidth + 1)'(alloc_fire) - (IndexWidth + 1)'(free_fire);
+      end
     end
   end
 
@@ -571,7 +577,8 @@ module cj_ep_track #(
       .line_resp_o(line_resp_o),
       .retire_read_i(retire_read),
       .retire_index_i(d0_retire_index),
-      .retire_next_o(retire_next)
+      .retire_next_o(retire_next),
+      .busy_o(lines_busy)
   );
 
   // ------------------------------------------------------------------
@@ -690,6 +697,11 @@ module cj_ep_track #(
     end
   end
 
+  // Work in flight that changes state with no new input. An empty table does not sweep.
+  assign active_o = !empty_o || a1_valid_q || a1_last_valid_q || last_alloc_valid_q || r1_valid_q
+      || s1_valid_q || c1_valid_q || c2_valid_q || c3_valid_q || decerr_valid_q || d1_valid_q
+      || free_ring_busy || lines_busy;
+
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
@@ -709,6 +721,16 @@ module cj_ep_track #(
   assert property (!(decerr_valid_q && tail_completion.valid && alloc_fire && alloc_line_i.decerr));
   a_in_use_bounded :
   assert property (in_use_q <= (IndexWidth + 1)'(Entries));
+
+  // Register files are enabled only for an access whose result is taken
+  a_check_read_used :
+  assert property (head_check |=> r1_valid_q && r1_flit_q.head);
+  a_epoch_read_in_use :
+  assert property (sweep_read |-> in_use_q != '0);
+  a_info_read_used :
+  assert property (c0_read |=> c1_valid_q);
+  a_tail_read_used :
+  assert property (alloc_fire |=> a1_valid_q);
 `endif
 
 endmodule
