@@ -1,0 +1,503 @@
+// Endpoint clock gating test: gated endpoints in lockstep with ungated twins, quiet windows between traffic
+`timescale 1ns / 1ps
+
+module tb;
+  import cj_pkg::*;
+  import ep_ref_pkg::*;
+  import ep_bfm_pkg::*;
+  import ep_power_pkg::*;
+
+  localparam int NumGates = 5;
+
+  logic clk;
+  logic rst_ni;
+  router_cfg_t cfg;
+  axi_req_t slv_req[NumEndpoints];
+  axi_resp_t slv_resp[NumEndpoints];
+  axi_req_t mst_req[NumEndpoints];
+  axi_resp_t mst_resp[NumEndpoints];
+  flit_t tx_flit[NumEndpoints];
+  credit_t tx_credit[NumEndpoints];
+  flit_t rx_flit[NumEndpoints];
+  credit_t rx_credit[NumEndpoints];
+  logic drained[NumEndpoints];
+  logic [5:0] events[NumEndpoints];
+  int event_count[NumEndpoints][6];
+
+  // Twin outputs
+  axi_resp_t twin_slv_resp[NumEndpoints];
+  axi_req_t twin_mst_req[NumEndpoints];
+  flit_t twin_tx_flit[NumEndpoints];
+  credit_t twin_rx_credit[NumEndpoints];
+  logic twin_drained[NumEndpoints];
+  logic [5:0] twin_events[NumEndpoints];
+
+  // Gate enables of the gated endpoints: request, track, reorder, target, network interface
+  logic [NumGates-1:0] gate_enable[NumEndpoints];
+
+  bind cj_clock_gate ep_gate_probe u_gate_probe (
+      .clk_i(clk_i),
+      .en_i(en_i),
+      .test_en_i(test_en_i)
+  );
+  bind cj_sram_sp ep_memory_probe u_memory_probe (
+      .free_clk_i(tb.clk),
+      .clk_i(clk_i),
+      .enable_i({ce_i, 1'b0})
+  );
+  bind cj_rf_1r1w ep_memory_probe u_memory_probe (
+      .free_clk_i(tb.clk),
+      .clk_i(clk_i),
+      .enable_i({we_i, re_i})
+  );
+
+  for (genvar e = 0; e < NumEndpoints; e++) begin : g_endpoint
+    cj_endpoint #(
+        .TermIndex(term_of(e))
+    ) u_endpoint (
+        .clk_i(clk),
+        .rst_ni(rst_ni),
+        .cfg_i(cfg),
+        .slv_req_i(slv_req[e]),
+        .slv_resp_o(slv_resp[e]),
+        .mst_req_o(mst_req[e]),
+        .mst_resp_i(mst_resp[e]),
+        .tx_flit_o(tx_flit[e]),
+        .tx_credit_i(tx_credit[e]),
+        .rx_flit_i(rx_flit[e]),
+        .rx_credit_o(rx_credit[e]),
+        .event_request_o(events[e][0]),
+        .event_timeout_o(events[e][1]),
+        .event_late_o(events[e][2]),
+        .event_decerr_o(events[e][3]),
+        .event_lifetime_drop_o(events[e][4]),
+        .event_route_drop_o(events[e][5]),
+        .drained_o(drained[e])
+    );
+
+    assign gate_enable[e] = {
+      u_endpoint.u_netif_gate.en_i,
+      u_endpoint.u_target_gate.en_i,
+      u_endpoint.u_initiator.u_reorder_gate.en_i,
+      u_endpoint.u_initiator.u_track_gate.en_i,
+      u_endpoint.u_initiator.u_request_gate.en_i
+    };
+  end
+
+  // The twins see the same inputs with every gate held open
+  for (genvar e = 0; e < NumEndpoints; e++) begin : g_twin
+    cj_endpoint #(
+        .TermIndex(term_of(e))
+    ) u_endpoint (
+        .clk_i(clk),
+        .rst_ni(rst_ni),
+        .cfg_i(cfg),
+        .slv_req_i(slv_req[e]),
+        .slv_resp_o(twin_slv_resp[e]),
+        .mst_req_o(twin_mst_req[e]),
+        .mst_resp_i(mst_resp[e]),
+        .tx_flit_o(twin_tx_flit[e]),
+        .tx_credit_i(tx_credit[e]),
+        .rx_flit_i(rx_flit[e]),
+        .rx_credit_o(twin_rx_credit[e]),
+        .event_request_o(twin_events[e][0]),
+        .event_timeout_o(twin_events[e][1]),
+        .event_late_o(twin_events[e][2]),
+        .event_decerr_o(twin_events[e][3]),
+        .event_lifetime_drop_o(twin_events[e][4]),
+        .event_route_drop_o(twin_events[e][5]),
+        .drained_o(twin_drained[e])
+    );
+
+    initial begin
+      force u_endpoint.u_netif_gate.test_en_i = 1'b1;
+      force u_endpoint.u_target_gate.test_en_i = 1'b1;
+      force u_endpoint.u_initiator.u_reorder_gate.test_en_i = 1'b1;
+      force u_endpoint.u_initiator.u_track_gate.test_en_i = 1'b1;
+      force u_endpoint.u_initiator.u_request_gate.test_en_i = 1'b1;
+    end
+  end
+
+  ep_memory_ref memref;
+  ep_network net;
+  ep_master masters[NumEndpoints];
+  ep_memory memories[NumEndpoints];
+  longint now;
+  longint max_cycles;
+  bit models_ready;
+  int mismatches;
+  int quiet_windows;
+  longint quiet_cycles_checked;
+
+  // Arrivals while the section that takes them was gated in the cycle before
+  int wake_axi;
+  int wake_request;
+  int wake_response;
+  int wake_memory;
+  int wake_all_closed;
+  logic [NumGates-1:0] gate_enable_q[NumEndpoints];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic router_cfg_t initial_cfg();
+    router_cfg_t value;
+    value = '0;
+    value.group_id = OwnGroup;
+    value.router_id = OwnRouter;
+    value.num_groups = (GroupWidth + 1)'(GroupCount);
+    value.num_routers = (RouterWidth + 1)'(RouterCount);
+    for (int p = 0; p < 32; p++) begin
+      if (p < 8) value.port[p].role = RoleTerminal;
+      else if (p < 23) begin
+        value.port[p].role = RoleLocal;
+        value.port[p].neighbour = LinkWidth'(p - 8);
+      end else if (p < 31) begin
+        value.port[p].role = RoleGlobal;
+        value.port[p].neighbour = LinkWidth'(p - 23);
+      end else value.port[p].role = RoleLoopback;
+    end
+    for (int a = 0; a < MaxRouters; a++) for (int b = 0; b < MaxRouters; b++) value.localport[a][b] = PortWidth'(8 + b);
+    for (int j = 0; j < MaxLinks; j++) begin
+      value.owner[j].router = RouterWidth'(j % RouterCount);
+      value.owner[j].port   = PortWidth'(23 + (j / RouterCount) % 8);
+    end
+    value.class_cap_local[0] = CountWidth'(43);
+    value.class_cap_local[1] = CountWidth'(43);
+    value.class_cap_global[0] = CountWidth'(379);
+    value.class_cap_global[1] = CountWidth'(379);
+    value.mode[0] = ModeMinimal;
+    value.mode[1] = ModeMinimal;
+    value.sleep_penalty = CountWidth'(32);
+    value.wake_latency = 16'd64;
+    value.lifetime = 16'h4000;
+    value.timeout = 20'h10000;
+    value.incarnation = 8'h31;
+    value.enable = 1'b1;
+    return value;
+  endfunction
+
+  // Payload bits that no byte mask or valid flag covers may hold old data, and those differ
+  // between the copies because their flops start from different random values
+  function automatic bit same_flit(flit_t a, flit_t b);
+    if (a.valid !== b.valid) return 0;
+    if (!a.valid) return 1;
+    if (a.head !== b.head || a.tail !== b.tail || a.vc !== b.vc || a.poison !== b.poison) return 0;
+    return !a.head || a.data === b.data;
+  endfunction
+
+  function automatic bit same_w(axi_w_t a, axi_w_t b);
+    if (a.strb !== b.strb || a.last !== b.last) return 0;
+    for (int i = 0; i < AxiStrbWidth; i++) if (a.strb[i] && a.data[i*8+:8] !== b.data[i*8+:8]) return 0;
+    return 1;
+  endfunction
+
+  // Every output of a gated endpoint must match its twin in every cycle
+  function automatic void compare_twins();
+    for (int e = 0; e < NumEndpoints; e++) begin
+      string where;
+      where = "";
+      if (slv_resp[e].aw_ready !== twin_slv_resp[e].aw_ready) where = {where, " AWREADY"};
+      if (slv_resp[e].ar_ready !== twin_slv_resp[e].ar_ready) where = {where, " ARREADY"};
+      if (slv_resp[e].w_ready !== twin_slv_resp[e].w_ready) where = {where, " WREADY"};
+      if (slv_resp[e].r_valid !== twin_slv_resp[e].r_valid ||
+          (slv_resp[e].r_valid && (slv_resp[e].r.id !== twin_slv_resp[e].r.id ||
+                                   slv_resp[e].r.resp !== twin_slv_resp[e].r.resp ||
+                                   slv_resp[e].r.last !== twin_slv_resp[e].r.last ||
+                                   (slv_resp[e].r.resp == RespOkay && slv_resp[e].r.data !== twin_slv_resp[e].r.data))))
+        where = {where, " R"};
+      if (slv_resp[e].b_valid !== twin_slv_resp[e].b_valid ||
+          (slv_resp[e].b_valid && slv_resp[e].b !== twin_slv_resp[e].b))
+        where = {where, " B"};
+      if (mst_req[e].ar_valid !== twin_mst_req[e].ar_valid ||
+          (mst_req[e].ar_valid && mst_req[e].ar !== twin_mst_req[e].ar))
+        where = {where, " memory AR"};
+      if (mst_req[e].aw_valid !== twin_mst_req[e].aw_valid ||
+          (mst_req[e].aw_valid && mst_req[e].aw !== twin_mst_req[e].aw))
+        where = {where, " memory AW"};
+      if (mst_req[e].w_valid !== twin_mst_req[e].w_valid ||
+          (mst_req[e].w_valid && !same_w(mst_req[e].w, twin_mst_req[e].w)))
+        where = {where, " memory W"};
+      if (mst_req[e].b_ready !== twin_mst_req[e].b_ready || mst_req[e].r_ready !== twin_mst_req[e].r_ready)
+        where = {where, " memory BREADY/RREADY"};
+      if (!same_flit(tx_flit[e], twin_tx_flit[e])) where = {where, " flit"};
+      if (rx_credit[e].valid !== twin_rx_credit[e].valid ||
+          (rx_credit[e].valid && rx_credit[e] !== twin_rx_credit[e]))
+        where = {where, " credit"};
+      if (events[e] !== twin_events[e]) where = {where, " events"};
+      if (drained[e] !== twin_drained[e]) where = {where, " drained"};
+      if (where != "") begin
+        mismatches++;
+        fail($sformatf("endpoint %0d differs from its ungated twin at cycle %0d:%s", e, now, where));
+        if (mismatches <= 3 && !same_flit(tx_flit[e], twin_tx_flit[e]))
+          $display("  gated %p\n  twin  %p", tx_flit[e], twin_tx_flit[e]);
+      end
+    end
+  endfunction
+
+  // Count arrivals that found their section gated
+  function automatic void note_wakes();
+    for (int e = 0; e < NumEndpoints; e++) begin
+      if ((slv_req[e].aw_valid || slv_req[e].ar_valid) && !gate_enable_q[e][0]) wake_axi++;
+      if (rx_flit[e].valid && !gate_enable_q[e][4]) begin
+        if (rx_flit[e].vc < 3) wake_request++;
+        else wake_response++;
+        if (gate_enable_q[e] == '0) wake_all_closed++;
+      end
+      if ((mst_resp[e].b_valid || mst_resp[e].r_valid) && !gate_enable_q[e][3]) wake_memory++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    now = now + 1;
+    if (models_ready) begin
+      net.now = now;
+      net.cfg = cfg;
+      for (int e = 0; e < NumEndpoints; e++) begin
+        masters[e].now  = now;
+        memories[e].now = now;
+      end
+      if (rst_ni) begin
+        compare_twins();
+        note_wakes();
+        for (int e = 0; e < NumEndpoints; e++)
+        for (int k = 0; k < 6; k++) if (events[e][k] === 1'b1) event_count[e][k]++;
+        for (int e = 0; e < NumEndpoints; e++) masters[e].step(slv_resp[e]);
+        for (int e = 0; e < NumEndpoints; e++) net.receive(e, tx_flit[e]);
+        for (int e = 0; e < NumEndpoints; e++) memories[e].step(mst_req[e]);
+        net.step(rx_credit);
+      end
+      for (int e = 0; e < NumEndpoints; e++) begin
+        gate_enable_q[e] <= gate_enable[e];
+        slv_req[e]   <= masters[e].req;
+        mst_resp[e]  <= memories[e].rsp;
+        rx_flit[e]   <= net.rx_flit[e];
+        tx_credit[e] <= net.tx_credit[e];
+      end
+    end
+    if (now > max_cycles) begin
+      fail($sformatf("watchdog: %0d cycles", now));
+      $fatal(1, "watchdog expired after %0d cycles", now);
+    end
+  end
+
+  function automatic bit all_idle();
+    for (int e = 0; e < NumEndpoints; e++) if (!masters[e].idle() || !memories[e].idle()) return 0;
+    return net.quiet();
+  endfunction
+
+  function automatic bit all_drained();
+    for (int e = 0; e < NumEndpoints; e++) if (drained[e] !== 1'b1) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_idle();
+    while (!all_idle()) @(posedge clk);
+  endtask
+
+  // After the models drain, every gate and memory enable of the gated endpoints stays low
+  task automatic quiet_window(int cycles);
+    int settle;
+    settle = 0;
+    while (settle < 200) begin
+      @(posedge clk);
+      settle++;
+      if (all_drained() && net.credits_home()) break;
+    end
+    for (int e = 0; e < NumEndpoints; e++)
+    if (drained[e] !== 1'b1) fail($sformatf("endpoint %0d not drained %0d cycles after the models went idle", e, settle));
+    @(posedge clk);
+    quiet = 1;
+    repeat (cycles) @(posedge clk);
+    quiet = 0;
+    quiet_windows++;
+    quiet_cycles_checked += cycles;
+    pass_check();
+  endtask
+
+  task automatic setup_round(int round, int bursts);
+    bit slow;
+    slow = round % 2 == 1;
+    for (int e = 0; e < NumEndpoints; e++) begin
+      masters[e].bursts_left = bursts;
+      masters[e].max_outstanding = slow ? 6 : 24;
+      masters[e].num_ids = 8;
+      masters[e].max_len = 15;
+      masters[e].window = 2048;
+      masters[e].decerr_percent = 4;
+      masters[e].shared_percent = 5;
+      masters[e].error_percent = 5;
+      masters[e].valid_percent = (round % 3 == 0) ? 100 : 80;
+      memories[e].latency_min = slow ? 100 : 1;
+      memories[e].latency_max = slow ? 500 : 40;
+      memories[e].ready_percent = 70;
+    end
+    net.delay_max = slow ? 600 : 30;
+    net.credit_delay_max = 4;
+    net.send_percent = 80;
+    net.body_gap_max = slow ? 20 : 2;
+  endtask
+
+  // Only endpoint 0 issues, to endpoint 1, so endpoint 1 is fully gated when each request lands
+  task automatic setup_one_way(int bursts);
+    masters[0].bursts_left = bursts;
+    masters[0].target_mask = 1 << 1;
+    masters[0].max_outstanding = 2;
+    masters[0].max_len = 3;
+    memories[1].latency_min = 200;
+    memories[1].latency_max = 400;
+    net.delay_max = 400;
+    net.body_gap_max = 30;
+  endtask
+
+  task automatic run_scenario(string scenario);
+    int bursts, rounds, window;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 30;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+    if (!$value$plusargs("quiet=%d", window)) window = 4096;
+    case (scenario)
+      // Traffic in rounds, each started straight after a quiet window
+      "gaps": begin
+        quiet_window(window);
+        for (int r = 0; r < rounds; r++) begin
+          setup_round(r, bursts);
+          wait_idle();
+          quiet_window(window);
+        end
+        setup_one_way(bursts);
+        wait_idle();
+        quiet_window(window);
+      end
+
+      // Late and lost responses: the table empties by timeout and late responses land on a quiet endpoint
+      "late": begin
+        cfg.timeout = 20'd2000;
+        for (int r = 0; r < rounds; r++) begin
+          for (int e = 0; e < NumEndpoints; e++) begin
+            masters[e].bursts_left = bursts / 3;
+            masters[e].max_outstanding = 3;
+            masters[e].action_percent = 50;
+            masters[e].action_choices = '{ActDrop, ActLate};
+            masters[e].max_len = 3;
+          end
+          net.delay_max = 20;
+          wait_idle();
+          quiet_window(window);
+        end
+      end
+
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+  endtask
+
+  initial begin
+    string scenario;
+    int total_bursts;
+    longint gate_open_total;
+    rst_ni = 1'b1;
+    now = 0;
+    models_ready = 0;
+    mismatches = 0;
+    quiet_windows = 0;
+    quiet_cycles_checked = 0;
+    wake_axi = 0;
+    wake_request = 0;
+    wake_response = 0;
+    wake_memory = 0;
+    wake_all_closed = 0;
+    for (int e = 0; e < NumEndpoints; e++) for (int k = 0; k < 6; k++) event_count[e][k] = 0;
+    cfg = initial_cfg();
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
+    void'($value$plusargs("print_limit=%d", print_limit));
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "gaps";
+    memref = new();
+    net = new();
+    for (int e = 0; e < NumEndpoints; e++) begin
+      memories[e] = new(e, net);
+      masters[e]  = new(e, memref, net);
+    end
+    for (int e = 0; e < NumEndpoints; e++) begin
+      slv_req[e]   = '0;
+      mst_resp[e]  = '0;
+      rx_flit[e]   = '0;
+      tx_credit[e] = '0;
+    end
+    models_ready = 1;
+    #1 rst_ni = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_ni <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    run_scenario(scenario);
+
+    // Nothing left behind
+    if (!net.credits_home()) fail($sformatf("credits not home: in %p out %p", net.in_used, net.out_used));
+    for (int e = 0; e < NumEndpoints; e++) begin
+      if (net.expected[e].size() != 0)
+        fail($sformatf("endpoint %0d: %0d issued line requests never sent", e, net.expected[e].size()));
+      if (net.delivered[e].size() != 0)
+        fail($sformatf("endpoint %0d: %0d delivered requests never executed", e, net.delivered[e].size()));
+    end
+    if (net.inflight.size() != 0) fail($sformatf("%0d requests never answered", net.inflight.size()));
+
+    // Event pulses against what the models saw
+    for (int e = 0; e < NumEndpoints; e++) begin
+      if (event_count[e][4] != 0 || event_count[e][5] != 0)
+        fail($sformatf("endpoint %0d: %0d lifetime drops, %0d route drops", e, event_count[e][4], event_count[e][5]));
+      if (event_count[e][0] != net.total_requests[e])
+        fail($sformatf(
+             "endpoint %0d: %0d request events for %0d line requests", e, event_count[e][0], net.total_requests[e]));
+      if (event_count[e][3] != masters[e].decerr_done)
+        fail($sformatf(
+             "endpoint %0d: %0d decode error events for %0d DECERR bursts", e, event_count[e][3], masters[e].decerr_done
+             ));
+      if (event_count[e][2] < net.late_must[e] || event_count[e][2] > net.late_must[e] + net.late_may[e])
+        fail($sformatf(
+             "endpoint %0d: %0d late events, expected %0d to %0d",
+             e,
+             event_count[e][2],
+             net.late_must[e],
+             net.late_must[e] + net.late_may[e]
+             ));
+      if (event_count[e][1] < net.timeout_must[e])
+        fail($sformatf(
+             "endpoint %0d: %0d timeout events, at least %0d expected", e, event_count[e][1], net.timeout_must[e]));
+      pass_check();
+    end
+
+    // The gated cases must have happened, or the run proves nothing
+    if (wake_axi == 0) fail("no AXI request found its request side gated");
+    if (wake_request == 0) fail("no request flit found the network interface gated");
+    if (wake_response == 0) fail("no response flit found the network interface gated");
+    if (wake_all_closed == 0) fail("no flit arrived at a fully gated endpoint");
+    if (scenario == "gaps" && wake_memory == 0) fail("no memory answer found the target side gated");
+    if (quiet_windows == 0 || probed_gates() != NumGates * NumEndpoints)
+      fail($sformatf("%0d quiet windows, %0d gates probed", quiet_windows, probed_gates()));
+
+    total_bursts = 0;
+    for (int e = 0; e < NumEndpoints; e++) total_bursts += masters[e].bursts_done;
+    gate_open_total = 0;
+    foreach (open_cycles[path]) gate_open_total += open_cycles[path];
+    $display("scenario %s: %0d bursts in %0d cycles, %0d checks, %0d forged, %0d dropped, %0d late", scenario,
+             total_bursts, now, check_count, net.forged_count, net.dropped_count, net.late_count);
+    $display("quiet windows %0d (%0d cycles), twin mismatches %0d, quiet faults %0d, gated memory accesses %0d",
+             quiet_windows, quiet_cycles_checked, mismatches, quiet_faults, gated_accesses);
+    $display("arrivals at a gated section: AXI %0d, request flits %0d, response flits %0d, memory %0d, fully gated %0d",
+             wake_axi, wake_request, wake_response, wake_memory, wake_all_closed);
+    foreach (open_cycles[path]) $display("  %s open %0d of %0d cycles", path, open_cycles[path], now);
+    if (error_count == 0 && check_count > 0 && total_bursts > 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", error_count);
+    $finish;
+  end
+
+  // Gates of the gated endpoints that the probes saw open at least once (all open in reset)
+  function automatic int probed_gates();
+    int count;
+    count = 0;
+    foreach (open_cycles[path]) if (!in_twin(path)) count++;
+    return count;
+  endfunction
+
+endmodule
