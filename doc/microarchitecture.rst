@@ -281,6 +281,62 @@ stalled for credits never holds a response back. On ejection, flits are reassemb
 interleave on the terminal link. Whole request packets go to the target side and response flits to the
 reorder buffer.
 
+Clock gating
+~~~~~~~~~~~~
+
+Every endpoint has five clock gates (cj_clock_gate), one for each section. A gate is enabled while its
+section has work in flight and in every cycle in which a valid that starts new work is presented to it. The
+valid is part of the enable in the cycle it is presented, so the edge that takes a transfer is never gated.
+The rule we kept to is that a gate closes only in a cycle in which no flop of its section would change.
+Gated state then always equals what it would be with the clock running, and every ready output, which is
+computed from that state, is correct in the first cycle of a wake.
+
+=================  ===============  ==========================================  ======================================
+Section            Module           Busy while                                  Woken by
+=================  ===============  ==========================================  ======================================
+request side       cj_ep_request    a burst is being split, a line waits for    AWVALID, ARVALID, a filter release
+                                    its entry, a packet waits for injection     from the tracking table
+tracking table     cj_ep_track      an entry is in use (the timeout sweep), a   allocation request, response flit in
+                                    pipeline stage holds a valid, a ring        the reorder buffer's receive
+                                    prefetch is moving                          register, ready pop, line read or
+                                                                                free from the reorder buffer
+reorder buffer     cj_ep_reorder    receive register, line walks, R read        response flit from the network
+                                    pipeline, a data write in the last cycle    interface, data write, ready burst,
+                                                                                RREADY with RVALID, BREADY with BVALID
+target side        cj_ep_target     decide register, memory request             request flit from the network
+                                    registers, a captured B or whole R, the     interface, BVALID or RVALID from the
+                                    response emitter                            memory
+network interface  cj_ep_netif      anything that clears ``idle_o``, credits    flit to inject from either class,
+                                    outstanding included                        received flit, returned credit
+=================  ===============  ==========================================  ======================================
+
+A few cases needed thought:
+
+* WVALID does not wake the request side. WREADY is high only while a burst is open, and an open burst keeps
+  the section busy, so a W beat that leads its AW simply waits.
+* The split, the reorder buffer and the target side raise their ready flags in the first cycle after reset,
+  which takes one clock edge. The parents hold every gate open during reset and for one cycle after it,
+  using a start flop on the free-running clock. The gates are open in reset for the same reason as the
+  column-buffer gates, so that a reset held from time zero reaches the flops in simulation.
+* The bellow of the reorder data memory can keep a write for one cycle after the last data flit, with
+  nothing else pending. A write can only sit in the bellow if the cycle before had a write or a read. A read
+  is still visible as ``meta_valid_q``, and we register the last write valid (``write_last_q``) for the other
+  case.
+* A stalled R or B channel (VALID high, READY low) does not hold the reorder buffer's clock. Its queues move
+  only on the master's ready, which is part of the enable.
+* The target side is not clocked while it only waits for the memory. BVALID and RVALID wake it, and BREADY and
+  RREADY come from state that was already correct when the gate closed.
+* The link has no ready. A flit or credit that arrives at a gated network interface opens the gate in the
+  cycle it is on the pins, so it is taken exactly as on an ungated interface.
+
+The timeout sweep and its epoch counter run only while an entry is in use, because only then can anything time
+out. The in-use count and the ring counts load only when they change.
+
+The enables start at input pins (AXI valids, flit and credit valids) or at section state and end at the latch
+of the gate, which closes at the rising edge, so they have most of a cycle. Assertions inside a gated section
+sample on its gated clock and cannot see anything in a gated cycle. The endpoint_power test checks those
+cycles from the outside.
+
 Loopback and registers
 ----------------------
 

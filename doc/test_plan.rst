@@ -58,6 +58,16 @@ ep_target_netif drives the target side and network interface with request packet
 answers out of order with random backpressure and error codes. It checks lifetime drops, the same-line write
 hold at the memory port, per-VC ejection reassembly and flit-by-flit injection across classes.
 
+endpoint_power checks the endpoint clock gates. It runs three gated endpoints beside three twins whose gates
+are forced open, all fed the same inputs, and fails on any cycle in which an output of a gated endpoint differs
+from its twin (payload bits outside every byte mask and valid flag are left out). Traffic comes in rounds, each
+started straight after a quiet window of 4,096 cycles, with slow rounds (network delays up to 600 cycles,
+memory latencies of 100 to 500) so that requests, responses and memory answers land on gated sections. A
+one-way round sends only from endpoint 0 to endpoint 1, and the late scenario lets timeouts empty the tables
+before late responses arrive. In each quiet window every gate enable and every SRAM and register-file enable
+of the gated endpoints must stay low, and in every cycle a memory enable without a clock edge behind it is an
+error. The run fails if no arrival found its section gated.
+
 Group test
 ----------
 

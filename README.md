@@ -32,7 +32,7 @@ product size, with minimal routing. Each unit below has passed its own tests in 
 | Input port | cj_input_port, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level |
+| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
 | Top | cj_dfr, cj_regs, cj_event_counter, cj_loopback | regs, loopback |
 
 The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
@@ -75,9 +75,9 @@ weakness found while testing.
 - UGAL-L, Valiant and progressive routing and the congestion estimator (cj_ugal) are not built. Every packet
   routes minimally, the MODE, UGAL_THRESHOLD and SLEEP_PENALTY registers have no effect, and the NONMINIMAL and
   PROGRESSIVE counters read zero.
-- The power manager is only partly built. The column buffers and crossbar outputs have clock gates, but the
-  input ports, allocators and endpoints do not, and the idle-power run (gate-level activity, report_power at
-  the typical corner) has not been made.
+- The power manager is only partly built. The column buffers, crossbar outputs and endpoint sections have
+  clock gates, but the input ports and allocators do not, and the idle-power run (gate-level activity,
+  report_power at the typical corner) has not been made.
 - The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
   shift under UGAL-L) are not measured. Its first runs found two faults that are still open. CTRL.ENABLE takes
   effect one cycle before the APB write that sets it completes, so an AW already waiting is accepted before
@@ -101,6 +101,8 @@ weakness found while testing.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
 - No test sends a flit that breaks the upstream credit rule, so the input port's credit-rule assertion has
   never been seen to fire.
+- An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
+  that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
 - The product-size tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - cj_regs is about 720 lines, over the team's 600-line guide for one module.
 - Five of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
