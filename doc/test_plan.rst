@@ -68,6 +68,16 @@ also interleaves the read data of up to eight IDs beat by beat. It checks lifeti
 hold at the memory port, per-VC ejection reassembly, flit-by-flit injection across classes, and route drops
 of a request and a response in the same cycle, each counted.
 
+endpoint_power checks the endpoint clock gates. It runs three gated endpoints beside three twins whose gates
+are forced open, all fed the same inputs, and fails on any cycle in which an output of a gated endpoint differs
+from its twin (payload bits outside every byte mask and valid flag are left out). Traffic comes in rounds, each
+started straight after a quiet window of 4,096 cycles, with slow rounds (network delays up to 600 cycles,
+memory latencies of 100 to 500) so that requests, responses and memory answers land on gated sections. A
+one-way round sends only from endpoint 0 to endpoint 1, and the late scenario lets timeouts empty the tables
+before late responses arrive. In each quiet window every gate enable and every SRAM and register-file enable
+of the gated endpoints must stay low, and in every cycle a memory enable without a clock edge behind it is an
+error. The run fails if no arrival found its section gated.
+
 Group test
 ----------
 
