@@ -61,12 +61,79 @@ hold at the memory port, per-VC ejection reassembly and flit-by-flit injection a
 Group test
 ----------
 
-The group test (being written, not in the repository yet) builds one group of four cj_dfr instances, each with two terminals, three local
-ports and two global ports, and eight behavioral remote groups that sink, source and forward Valiant transit.
-Cluster AXI masters run random traffic with random backpressure against target memory models, and one
-transaction-level reference model decides every AXI response. It measures at least 75% accepted throughput
-for uniform random traffic and at least 40% for group shift under UGAL-L. It also runs reset under traffic
-with long cables, reset of one node alone, and an access in the first cycle after each reset ends.
+group_level builds one group of four product-size cj_dfr nodes in a nine-group network. Each node is
+configured over APB as two terminals, three local ports, two global ports and the loopback, with the owner
+table of the specification's example (router j / 2 owns link j). Verilator compiles the node once as a
+hierarchical block (``dv/top/group_node.sv``) and links it four times, and every scenario runs from the same
+binary.
+
+The six local links have link models with programmable cable and credit delay. They check the credit rule,
+the sleep handshake and that nothing is sent while the link is down, and they acknowledge sleep within the
+wake bound. On a reset they lower link-up at both ends but keep delivering what is still on the cable, and
+raise link-up only once both ends report ready and the lanes are empty. Eight behavioral remote groups sit
+on the global ports behind a cable. They answer requests as their endpoints would, source requests toward
+one of our clusters, lose or delay responses when the address asks for it, and send requests that must be
+dropped for age or for a disabled port. Cluster masters issue INCR, WRAP and FIXED bursts of every size,
+aligned or not, with random valid and ready, and the target memories answer out of order with random
+latency and backpressure.
+
+One reference model decides every AXI response. It gives the response code of each line (memory region,
+decode error, or SLVERR where a remote group loses the request or answers after the timeout) and the set of
+values each byte may hold under the ordering rules of the initiator ports. These checks run in every
+scenario:
+
+========================  ===================================================================================
+Check                     How
+========================  ===================================================================================
+AXI responses             R and B per ID in issue order, response codes and read data against the reference
+no packet lost or         every request line for a remote group arrives exactly once, every AXI burst completes
+duplicated                under a cycle watchdog, a response nobody waits for is an error
+credits                   the credit rule of the receiver on every flit of every link and global port, and
+                          no credit returned that was not spent
+VC and age along a path   on every link a head is on VC 3 x class + global hops, never lower than on the link
+                          before, and its age grew by the cycles it spent in the router (less at most 3)
+lookahead                 the lookahead of every head on a link is the minimal port at the next router
+memory ports              one line per access, IDs unique, no write to a line with an older write outstanding
+reset                     every ready, valid, credit, sleep request, link-ready, PREADY and irq low in reset and
+                          until the third edge after release
+registers and counters    STATUS drained at the end, every event counter against the reference (per endpoint,
+                          per port and per router), link-port flit counts also against the pins, INT_STATUS
+                          from the counters, irq from status and mask, INT_STATUS cleared by a write of ones
+========================  ===================================================================================
+
+The flit counters follow each packet along its minimal path through the group, so the terminal and loopback
+ports are checked as well as the link ports. BELLOW_CONFLICTS has no transaction-level reference and is not
+checked, and neither are the sleep counters of the internal ports while ``IDLE_TIME`` is not 0.
+
+=============  ==============================================================================================
+Scenario       Stimulus
+=============  ==============================================================================================
+local          random bursts within the group
+remote         one read through a transit router at zero load (hop latency, specified 8 cycles pin to
+               pin), then mostly remote traffic with decode errors and memory errors, links sleeping
+loopback       bulk reads and writes to terminal 15 of the issuing router, each node holding more loopback
+               flits in flight than port 31 can buffer
+hot            every master and every remote group writes and reads cluster (1, 0)
+apb            RWD writes while enabled and while not drained, RO and unmapped accesses, RW writes under
+               traffic
+reset          two resets of the whole group under traffic with 200-cycle cables, then a STATUS read and a
+               flit and a credit on a global port in the first cycle after reset
+enable         requests waiting from the first cycle after reset until ENABLE is set, and ENABLE toggled
+               under traffic
+errors         lost and late responses from remote groups, decode errors, requests dropped for age and for
+               a disabled port, short ``TIMEOUT`` and ``LIFETIME``
+overwrite      writes of two IDs to eight lines of one cluster while its memory stalls past the timeout,
+               with links sleeping, then every line read back
+interleave     memories that interleave the read data of different IDs
+=============  ==============================================================================================
+
+The overwrite scenario runs the end-to-end cases D5, R4 and R5 of the design review. The reference cannot
+tell which lines time out there, so it takes SLVERR or OKAY for each line. A timed-out write may have landed,
+but never after a later write of its ID to the same line, and the counters must show every timeout as a
+lifetime drop or a late response.
+
+Results are in the README. The throughput targets, reset of one node alone and the routing modes other
+than minimal are not run yet.
 
 Formal
 ------

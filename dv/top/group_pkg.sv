@@ -7,6 +7,11 @@ package group_pkg;
   import ep_ref_pkg::init_byte;
   import ep_ref_pkg::region_resp;
   import ep_ref_pkg::worse;
+  import ep_ref_pkg::region_action;
+  import ep_ref_pkg::action_e;
+  import ep_ref_pkg::ActNormal;
+  import ep_ref_pkg::ActDrop;
+  import ep_ref_pkg::ActLate;
 
   localparam int NumGroups = 9;
   localparam int NumRouters = 4;
@@ -54,6 +59,12 @@ package group_pkg;
     return FirstGlobal + link % 2;
   endfunction
 
+  function automatic int far_router(int router, int port);
+    int index;
+    index = port - FirstLocal;
+    return (index < router) ? index : index + 1;
+  endfunction
+
   function automatic int link_of(int router, int port);
     return 2 * router + port - FirstGlobal;
   endfunction
@@ -94,6 +105,84 @@ package group_pkg;
   function automatic string node_name(node_id_t node);
     return $sformatf("(%0d,%0d,%0d)", node.group, node.router, node.term);
   endfunction
+
+  function automatic int request_flits(bit write, logic [MaskWidth-1:0] mask);
+    if (!write) return 1;
+    return (mask[31:0] != 0 && mask[63:32] != 0) ? 3 : 2;
+  endfunction
+
+  // Event counts the reference expects since the last reset
+  class group_counts;
+    int requests[NumRouters][8];
+    int timeouts[NumRouters][8];
+    int late[NumRouters][8];
+    int decode_errors[NumRouters][8];
+    int lifetime_drops[NumRouters][8];
+    int route_drops[NumRouters];
+    int flits_in[NumRouters][32];
+    int flits_out[NumRouters][32];
+    int drop_slack[NumRouters][32];
+
+    // Cleared by scenarios whose drops or timeouts only the counters can tell
+    bit flits_known;
+    bit timeouts_known;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      for (int r = 0; r < NumRouters; r++) begin
+        route_drops[r] = 0;
+        for (int t = 0; t < 8; t++) begin
+          requests[r][t] = 0;
+          timeouts[r][t] = 0;
+          late[r][t] = 0;
+          decode_errors[r][t] = 0;
+          lifetime_drops[r][t] = 0;
+        end
+        for (int p = 0; p < 32; p++) begin
+          flits_in[r][p] = 0;
+          flits_out[r][p] = 0;
+          drop_slack[r][p] = 0;
+        end
+      end
+      flits_known = 1;
+      timeouts_known = 1;
+    endfunction
+
+    // Minimal path of one packet through the group, from the input port where it enters
+    function void walk(int router, int in_port, node_id_t src, node_id_t dst, int flits);
+      for (int hop = 0; hop < 2 * NumRouters + 2; hop++) begin
+        int port;
+        flits_in[router][in_port] += flits;
+        port = port_at(own_group, router, dst);
+
+        // Whether a dropped packet is written into the input buffer is not specified
+        if (port < 8 && port >= TermsUsed) begin
+          route_drops[router]++;
+          drop_slack[router][in_port] += flits;
+          return;
+        end
+
+        flits_out[router][port] += flits;
+        if (port < 8 || (port >= FirstGlobal && port < 31)) return;
+        if (port == 31) begin
+          node_id_t swap;
+          swap = dst;
+          dst = src;
+          src = swap;
+          in_port = 31;
+        end else begin
+          int far;
+          far = far_router(router, port);
+          in_port = local_port(far, router);
+          router = far;
+        end
+      end
+      fail($sformatf("packet from %s to %s loops in the group", node_name(src), node_name(dst)));
+    endfunction
+  endclass
 
   // Memory content of every cluster, local and remote
   class group_store;
@@ -190,15 +279,17 @@ package group_pkg;
       end
     endfunction
 
-    // A line settles to its value only when it landed and no other ID raced it
+    // A line settles to its value only when it landed and no other ID raced it. A line that timed out
+    // may still land, but before any later write of its ID to the line, which waited for the timeout.
     function void on_write_done(ep_burst burst);
       if (burst.decerr) return;
       foreach (burst.lines[l]) begin
         ep_line request;
         group_line_state s;
-        bit landed;
+        bit landed, maybe;
         request = burst.lines[l];
-        landed = request.memory_resp(1) == RespOkay;
+        landed = request.memory_resp(1) == RespOkay && !request.dropped;
+        maybe = landed && request.observed_resp == int'(RespSlverr);
         s = state(burst.target, request.line);
         foreach (s.pending[p])
         if (s.pending[p] == request) begin
@@ -208,7 +299,7 @@ package group_pkg;
         if (!landed) continue;
         for (int b = 0; b < 64; b++) begin
           if (!request.mask[b]) continue;
-          if (!request.raced[b]) begin
+          if (!request.raced[b] && !maybe) begin
             s.values[b].delete();
             s.values[b].push_back(request.data[b]);
           end else add_value(s.values[b], request.data[b]);
@@ -279,21 +370,87 @@ package group_pkg;
   group_store store;
   group_memref memref;
   group_remote_expect remote_expect;
+  group_counts counts;
   int incarnation[NumRouters];
-  int path_vc[longint];
   bit remote_hold;
 
-  // VC of every packet along its path, keyed by source, kind and tag
-  function automatic void check_path(head_t head, int vc, string where);
-    longint key;
-    key = (longint'(head.src) << 40) | (longint'(head.dst) << 24) | (longint'(head.kind) << 22) |
-        longint'(head.tag[21:0]);
-    if (path_vc.exists(key) && vc < path_vc[key])
-      fail($sformatf("%s: VC fell from %0d to %0d for kind %0d from %s", where, path_vc[key], vc, head.kind,
-                     node_name(head.src)));
-    else pass_check();
-    path_vc[key] = vc;
+  // Register values the models need
+  int lifetime = 16'h4000;
+  int late_delay = 0;
+
+  // Last link sighting of every packet
+  class group_sighting;
+    int vc;
+    int age;
+    longint seen;
+    int cable;
+  endclass
+
+  group_sighting sighting[longint];
+
+  function automatic longint packet_key(head_t head);
+    return (longint'(head.src) << 42) | (longint'(head.dst) << 26) | (longint'(head.kind) << 24) |
+        longint'(head.tag);
   endfunction
+
+  // VC and age of a packet from one link to the next. A router adds the cycles the head spent in it,
+  // less at most 3 pipeline cycles, and nothing for the cable.
+  function automatic void check_path(head_t head, int vc, string where, int cable);
+    longint key;
+    group_sighting last;
+    key = packet_key(head);
+    if (sighting.exists(key)) begin
+      int waited, added;
+      last = sighting[key];
+      if (vc < last.vc)
+        fail($sformatf("%s: VC fell from %0d to %0d for kind %0d from %s", where, last.vc, vc, head.kind,
+                       node_name(head.src)));
+      else pass_check();
+      waited = int'(now - last.seen) - last.cable;
+      added = int'(head.age) - last.age;
+      if (last.age < 65535 && (added > waited || added < waited - 4))
+        fail($sformatf("%s: age of kind %0d from %s went from %0d to %0d in %0d router cycles", where, head.kind,
+                       node_name(head.src), last.age, head.age, waited));
+      else pass_check();
+    end else begin
+      last = new();
+      sighting[key] = last;
+    end
+    last.vc = vc;
+    last.age = int'(head.age);
+    last.seen = now;
+    last.cable = cable;
+  endfunction
+
+  // Sleep time and wakes of one output as the node samples its handshake
+  class group_sleep_meter;
+    int cycles;
+    int wakes;
+    int asleep;
+    logic last_request;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      cycles = 0;
+      wakes = 0;
+      asleep = 0;
+      last_request = 0;
+    endfunction
+
+    function void sample(logic request, logic ack);
+      if (ack) asleep++;
+      if (last_request && !request && ack) wakes++;
+      last_request = request;
+    endfunction
+
+    function void ack_fell();
+      cycles += asleep;
+      asleep = 0;
+    endfunction
+  endclass
 
   // Flit order, VC and lookahead of every packet on a link
   class group_link_checker;
@@ -320,7 +477,7 @@ package group_pkg;
       for (int v = 0; v < NumVcs; v++) remaining[v] = 0;
     endfunction
 
-    function void observe(flit_t flit);
+    function void observe(flit_t flit, int cable);
       int vc;
       vc = int'(flit.vc);
       flits++;
@@ -342,7 +499,7 @@ package group_pkg;
           fail($sformatf("%s: %s kind %0d from %s to %s on VC %0d, expected %0d", name, "head", head.kind,
                          node_name(head.src), node_name(head.dst), vc, expected_vc));
         else pass_check();
-        check_path(head, vc, name);
+        check_path(head, vc, name, cable);
         expected_port = port_at(next_group, next_router, head.dst);
         if (int'(head.lookahead) != expected_port)
           fail($sformatf("%s: head to %s has lookahead %0d, expected %0d", name, node_name(head.dst),
@@ -384,7 +541,10 @@ package group_pkg;
     bit ack_armed[2];
     bit wake_armed[2];
     group_link_checker watcher[2];
-    longint rx_time[2];
+    group_sleep_meter meter[2];
+    int flits_out[2];
+    int flits_in[2];
+    int stale_flits;
 
     function new(int router_a, int port_a, int router_b, int port_b);
       router = '{router_a, router_b};
@@ -396,23 +556,27 @@ package group_pkg;
       cap = '{43, 43};
       watcher[0] = new($sformatf("link %0d.%0d->%0d", router_a, port_a, router_b), 0, 0, own_group, router_b);
       watcher[1] = new($sformatf("link %0d.%0d->%0d", router_b, port_b, router_a), 0, 0, own_group, router_a);
+      for (int e = 0; e < 2; e++) begin
+        meter[e] = new();
+        rx_flit[e] = '0;
+        tx_credit[e] = '0;
+      end
+      stale_flits = 0;
       reset();
     endfunction
 
+    // Link down for a reset. Flits and credits already on the lanes still arrive, with link-up low.
     function void reset();
       up = 0;
       for (int e = 0; e < 2; e++) begin
-        rx_flit[e] = '0;
-        tx_credit[e] = '0;
         sleep_ack[e] = 0;
-        flit_due[e].delete();
-        flit_wire[e].delete();
-        credit_due[e].delete();
-        credit_vc[e].delete();
         ack_armed[e] = 0;
         wake_armed[e] = 0;
         for (int v = 0; v < NumVcs; v++) used[e][v] = 0;
         watcher[e].reset();
+        meter[e].reset();
+        flits_out[e] = 0;
+        flits_in[e] = 0;
       end
     endfunction
 
@@ -425,14 +589,15 @@ package group_pkg;
     function void step(flit_t tx_flit[2], credit_t rx_credit[2], logic sleep_req[2], logic ready[2]);
       int pool_cap[2];
       int occupancy[cj_link_pkg::MaxVcs];
+      bit busy;
       pool_cap = cap;
       for (int e = 0; e < 2; e++) begin
         int other;
         other = 1 - e;
 
         // Transmit side of end e
-        if (tx_flit[e].valid) begin
-          if (!up) fail($sformatf("%s: end %0d sent a flit while link down", name, e));
+        if (tx_flit[e].valid && !up) fail($sformatf("%s: end %0d sent a flit while link down", name, e));
+        else if (tx_flit[e].valid) begin
           if (sleep_req[e] || sleep_ack[e])
             fail($sformatf("%s: end %0d sent with sleep request %0b acknowledge %0b", name, e, sleep_req[e],
                            sleep_ack[e]));
@@ -440,20 +605,22 @@ package group_pkg;
           if (!credit_allows(occupancy, NumVcs, LocalDepth, pool_cap, int'(tx_flit[e].vc)))
             fail($sformatf("%s: end %0d sent on VC %0d without credit (%p)", name, e, tx_flit[e].vc, used[e]));
           used[e][tx_flit[e].vc]++;
-          watcher[e].observe(tx_flit[e]);
+          watcher[e].observe(tx_flit[e], cable_delay);
+          flits_out[e]++;
           flit_due[e].push_back(now + cable_delay);
           flit_wire[e].push_back(tx_flit[e]);
         end
 
         // Credit from end e for flits it received
-        if (rx_credit[e].valid) begin
-          if (!up) fail($sformatf("%s: end %0d returned a credit while link down", name, e));
+        if (rx_credit[e].valid && !up) fail($sformatf("%s: end %0d returned a credit while link down", name, e));
+        else if (rx_credit[e].valid) begin
           credit_due[other].push_back(now + credit_delay);
           credit_vc[other].push_back(int'(rx_credit[e].vc));
         end
       end
 
       // Lanes
+      busy = 0;
       for (int e = 0; e < 2; e++) begin
         int other;
         other = 1 - e;
@@ -461,6 +628,9 @@ package group_pkg;
         if (flit_due[e].size() > 0 && flit_due[e][0] <= now) begin
           void'(flit_due[e].pop_front());
           rx_flit[other] = flit_wire[e].pop_front();
+          busy = 1;
+          if (up) flits_in[other]++;
+          else stale_flits++;
         end
         tx_credit[e] = '0;
         if (credit_due[e].size() > 0 && credit_due[e][0] <= now) begin
@@ -468,14 +638,19 @@ package group_pkg;
           void'(credit_due[e].pop_front());
           vc = credit_vc[e].pop_front();
           tx_credit[e] = '{valid: 1'b1, vc: VcWidth'(vc)};
-          used[e][vc]--;
-          if (used[e][vc] < 0) fail($sformatf("%s: end %0d got a credit on VC %0d it did not spend", name, e, vc));
+          busy = 1;
+          if (up) begin
+            used[e][vc]--;
+            if (used[e][vc] < 0) fail($sformatf("%s: end %0d got a credit on VC %0d it did not spend", name, e, vc));
+          end
         end
       end
 
       // Sleep acknowledge within the wake bound
       for (int e = 0; e < 2; e++) begin
+        meter[e].sample(sleep_req[e], sleep_ack[e]);
         if (!up) begin
+          if (sleep_ack[e]) meter[e].ack_fell();
           sleep_ack[e] = 0;
           ack_armed[e] = 0;
           wake_armed[e] = 0;
@@ -496,13 +671,23 @@ package group_pkg;
           if (now >= ack_due[e]) begin
             sleep_ack[e] = 0;
             wake_armed[e] = 0;
+            meter[e].ack_fell();
           end
         end
       end
 
-      if (!up && ready[0] && ready[1] && flushed()) up = 1;
+      // Up again once both ends are empty and nothing from before is left on the lanes
+      if (!up && !busy && ready[0] && ready[1] && flushed()) up = 1;
     endfunction
   endclass
+
+  // What a packet from a remote group is for, as far as the counters go
+  typedef enum int {
+    PacketNormal,
+    PacketLate,
+    PacketAged,
+    PacketMisrouted
+  } packet_e;
 
   // Remote group behind one global link, answering requests as its endpoints would
   class group_remote;
@@ -513,6 +698,7 @@ package group_pkg;
     int far_router;
     bit up;
     int latency_max;
+    int cable_delay;
     flit_t rx_flit;
     credit_t tx_credit;
     logic sleep_ack;
@@ -522,6 +708,11 @@ package group_pkg;
     flit_t assembly[NumVcs][$];
     flit_t out_queue[$];
     longint out_due[$];
+    packet_e out_kind[$];
+
+    // Responses held back past their timeout wait here, so they do not block the others
+    flit_t late_flit[$];
+    longint late_due[$];
     group_link_checker checker_out;
     group_link_checker checker_in;
     int requests;
@@ -531,6 +722,21 @@ package group_pkg;
     bit wake_armed;
     int out_used[NumVcs];
     int stale_heads;
+    int dropped_requests;
+    bit probe;
+
+    // Lanes toward the node
+    flit_t cable_flit[$];
+    packet_e cable_kind[$];
+    longint cable_due[$];
+    int credit_cable[$];
+    longint credit_cable_due[$];
+
+    // Counts seen at the node's pins
+    group_sleep_meter meter;
+    int flits_out;
+    int flits_in;
+    int stale_flits;
 
     // Requests sourced by this group toward one cluster of ours
     int source_left;
@@ -539,12 +745,16 @@ package group_pkg;
     int source_outstanding;
     int source_done;
     int source_lines;
+    int source_serial;
     head_t source_head[int];
     logic [7:0] source_data[int][64];
     logic [MaskWidth-1:0] source_mask[int];
     bit line_busy[int];
     logic [7:0] shadow[int][64];
-    int next_tag;
+
+    // Requests that must never be answered
+    int aged_left;
+    int misrouted_left;
 
     function new(int link);
       this.link = link;
@@ -553,50 +763,118 @@ package group_pkg;
       port = owner_port(link);
       far_router = owner_router(NumLinks - 1 - link);
       latency_max = 40;
+      cable_delay = 2;
       cap = '{379, 379};
       source_left = 0;
       source_lines = 32;
-      next_tag = 0;
+      source_serial = 0;
+      aged_left = 0;
+      misrouted_left = 0;
+      stale_flits = 0;
+      rx_flit = '0;
+      tx_credit = '0;
+      probe = 0;
+      meter = new();
       checker_out = new($sformatf("global %0d.%0d->group %0d", router, port, group), 1, 0, group, far_router);
       checker_in = new($sformatf("group %0d->global %0d.%0d", group, router, port), 0, 1, own_group, router);
       reset();
     endfunction
 
+    // Link down for a reset of our group. The far group keeps its own state, so responses it still owes
+    // go out once the link is back, and flits already on the cable arrive with link-up low.
     function void reset();
+      flit_t keep_flit[$];
+      longint keep_due[$];
+      packet_e keep_kind[$];
+      bit keep;
       up = 0;
-      rx_flit = '0;
-      tx_credit = '0;
       sleep_ack = 0;
       ack_armed = 0;
       wake_armed = 0;
       for (int v = 0; v < NumVcs; v++) begin
         used[v] = 0;
+        out_used[v] = 0;
         assembly[v].delete();
       end
       credits_owed.delete();
-      out_queue.delete();
-      out_due.delete();
       checker_out.reset();
       checker_in.reset();
-      for (int v = 0; v < NumVcs; v++) out_used[v] = 0;
+      meter.reset();
+      flits_out = 0;
+      flits_in = 0;
       source_head.delete();
       source_data.delete();
       source_mask.delete();
       line_busy.delete();
       source_outstanding = 0;
 
-      // Whole packets queued before the reset still go out once the link is back
-      while (out_queue.size() > 0 && !out_queue[0].head) begin
-        void'(out_queue.pop_front());
-        void'(out_due.pop_front());
-      end
+      // A packet cut by the link going down is lost, and so are our own requests
+      keep = 0;
       stale_heads = 0;
-      foreach (out_queue[i]) if (out_queue[i].head) stale_heads++;
+      foreach (out_queue[i]) begin
+        head_t head;
+        if (out_queue[i].head) begin
+          head = head_t'(out_queue[i].data);
+          keep = head.kind[1];
+          if (keep) stale_heads++;
+        end
+        if (keep) begin
+          keep_flit.push_back(out_queue[i]);
+          keep_due.push_back(out_due[i]);
+          keep_kind.push_back(out_queue[i].head ? PacketLate : PacketNormal);
+        end
+      end
+      out_queue = keep_flit;
+      out_due = keep_due;
+      out_kind = keep_kind;
     endfunction
 
     // Lines of our target memory that only this group touches
     function logic [31:0] source_offset(int line);
       return 32'h0100_0000 + 32'(group) * 32'h1_0000 + 32'(line) * 64;
+    endfunction
+
+    function void queue_packet(head_t head, logic [7:0] data[64], packet_e kind, longint due);
+      flit_t flit;
+      bit write;
+      write = head.kind == KindWriteReq;
+      flit = '0;
+      flit.valid = 1;
+      flit.head = 1;
+      flit.tail = head.length == 1;
+      flit.vc = head.kind[1] ? 3'd4 : 3'd1;
+      flit.data = head;
+      out_queue.push_back(flit);
+      out_due.push_back(due);
+      out_kind.push_back(kind);
+      for (int half = 0; half < 2; half++) begin
+        if (head.length == 1) break;
+        if (write && head.length == 2 && (half == 0) != (head.mask[31:0] != 0 || head.mask == 0)) continue;
+        flit = '0;
+        flit.valid = 1;
+        flit.vc = head.kind[1] ? 3'd4 : 3'd1;
+        flit.tail = half == 1 || head.length == 2;
+        for (int i = 0; i < 32; i++) flit.data[8*i+:8] = data[32*half+i];
+        out_queue.push_back(flit);
+        out_due.push_back(due);
+        out_kind.push_back(PacketNormal);
+      end
+    endfunction
+
+    function head_t source_head_for(node_id_t target, bit write, logic [31:0] offset, logic [MaskWidth-1:0] mask);
+      head_t head;
+      head = '0;
+      head.dst = target;
+      head.src = make_node(group, pick(0, NumRouters - 1), pick(0, 7));
+      head.kind = write ? KindWriteReq : KindReadReq;
+      head.length = 2'(request_flits(write, mask));
+      head.lookahead = PortWidth'(port_at(own_group, router, target));
+      head.tag.index = TagIndexWidth'(source_serial);
+      head.tag.generation = TagGenWidth'(source_serial >> TagIndexWidth);
+      head.line = {target, offset[31:6]};
+      head.mask = mask;
+      source_serial++;
+      return head;
     endfunction
 
     function void source_request();
@@ -605,7 +883,6 @@ package group_pkg;
       int line, tag, memory;
       bit write;
       logic [31:0] offset;
-      flit_t flit;
       logic [7:0] data[64];
       logic [MaskWidth-1:0] mask;
 
@@ -616,17 +893,8 @@ package group_pkg;
       offset = source_offset(line);
       if (!shadow.exists(line)) for (int b = 0; b < 64; b++) shadow[line][b] = init_byte(memory, offset + b);
       write = chance(50);
-      tag = next_tag;
-      next_tag = (next_tag + 1) % 512;
-      head = '0;
-      head.dst = target;
-      head.src = make_node(group, pick(0, NumRouters - 1), pick(0, 7));
-      head.kind = write ? KindWriteReq : KindReadReq;
-      head.lookahead = PortWidth'(port_at(own_group, router, target));
-      head.tag.index = TagIndexWidth'(tag);
-      head.tag.generation = TagGenWidth'(group);
-      head.line = {target, offset[31:6]};
       mask = '0;
+      for (int b = 0; b < 64; b++) data[b] = 8'($urandom);
       if (write) begin
         case (pick(0, 2))
           0: mask = {32'h0, 32'hFFFF_FFFF};
@@ -635,35 +903,33 @@ package group_pkg;
         endcase
         for (int b = 0; b < 64; b++) if (chance(15)) mask[b] = 1'b0;
         if (mask == 0) mask[0] = 1'b1;
-        for (int b = 0; b < 64; b++) data[b] = 8'($urandom);
       end
-      head.mask = mask;
-      head.length = !write ? 2'd1 : (mask[31:0] != 0 && mask[63:32] != 0) ? 2'd3 : 2'd2;
-      flit = '0;
-      flit.valid = 1;
-      flit.head = 1;
-      flit.tail = !write;
-      flit.vc = 3'd1;
-      flit.data = head;
-      out_queue.push_back(flit);
-      out_due.push_back(now);
-      if (write)
-        for (int half = 0; half < 2; half++) begin
-          if (head.length == 2 && (half == 0) != (mask[31:0] != 0)) continue;
-          flit = '0;
-          flit.valid = 1;
-          flit.vc = 3'd1;
-          flit.tail = half == 1 || head.length == 2;
-          for (int i = 0; i < 32; i++) flit.data[8*i+:8] = data[32*half+i];
-          out_queue.push_back(flit);
-          out_due.push_back(now);
-        end
+      head = source_head_for(target, write, offset, mask);
+      tag = int'(head.tag.index);
+      queue_packet(head, data, PacketNormal, now);
       source_head[tag] = head;
       for (int b = 0; b < 64; b++) source_data[tag][b] = data[b];
       source_mask[tag] = mask;
       line_busy[line] = 1;
       source_outstanding++;
       source_left--;
+    endfunction
+
+    // A request already older than LIFETIME, or one for a terminal whose port is disabled
+    function void source_doomed(bit aged);
+      head_t head;
+      node_id_t target;
+      logic [7:0] data[64];
+      bit write;
+      write = chance(50);
+      for (int b = 0; b < 64; b++) data[b] = 8'($urandom);
+      if (aged) target = make_node(own_group, source_router, source_term);
+      else target = make_node(own_group, pick(0, NumRouters - 1), pick(TermsUsed, 7));
+      head = source_head_for(target, write, source_offset(source_lines + pick(0, 7)), '1);
+      if (aged) head.age = AgeWidth'(lifetime);
+      queue_packet(head, data, aged ? PacketAged : PacketMisrouted, now);
+      if (aged) aged_left--;
+      else misrouted_left--;
     endfunction
 
     function void take_response(flit_t flits[$]);
@@ -709,8 +975,8 @@ package group_pkg;
       logic [31:0] base;
       resp_e resp;
       ep_line line;
+      action_e action;
       bit write;
-      flit_t flit;
       longint due;
 
       request = head_t'(flits[0].data);
@@ -745,10 +1011,20 @@ package group_pkg;
           fail($sformatf("remote group %0d: write data halves disagree with mask %h", group, mask));
       end
       line = remote_expect.take(request.src, request.dst, write, request.line, mask, data);
-      if (line == null)
+      if (line == null) begin
         fail($sformatf("remote group %0d: unexpected or duplicate %s of line %h from %s tag %0d", group,
                        write ? "write" : "read", request.line, node_name(request.src), request.tag.index));
-      else pass_check();
+        return;
+      end
+      pass_check();
+
+      // Requests steered to be lost or answered after their timeout
+      action = region_action(line.offset());
+      if (action == ActDrop) begin
+        line.dropped = 1;
+        dropped_requests++;
+        return;
+      end
 
       // Response as the far endpoint would give it
       resp = RespOkay;
@@ -767,37 +1043,51 @@ package group_pkg;
       reply.tag = request.tag;
       reply.line = request.line;
       reply.resp = resp;
-      due = now + pick(2, latency_max);
-      flit = '0;
-      flit.valid = 1;
-      flit.head = 1;
-      flit.tail = write;
-      flit.vc = 3'd4;
-      flit.data = reply;
-      out_queue.push_back(flit);
-      out_due.push_back(due);
       if (!write)
-        for (int f = 0; f < 2; f++) begin
-          flit = '0;
-          flit.valid = 1;
-          flit.tail = (f == 1);
-          flit.vc = 3'd4;
-          for (int i = 0; i < 32; i++) flit.data[8*i+:8] = store.read_byte(memory, base + 32 * f + i);
-          out_queue.push_back(flit);
-          out_due.push_back(due);
+        for (int b = 0; b < 64; b++) data[b] = store.read_byte(memory, base + b);
+      due = now + pick(2, latency_max);
+      if (action != ActLate) queue_packet(reply, data, PacketNormal, due);
+      else begin
+        int first;
+        first = out_queue.size();
+        queue_packet(reply, data, PacketLate, due);
+        for (int i = first; i < out_queue.size(); i++) begin
+          late_flit.push_back(out_queue[i]);
+          late_due.push_back(now + late_delay);
         end
+        while (out_queue.size() > first) begin
+          void'(out_queue.pop_back());
+          void'(out_due.pop_back());
+          void'(out_kind.pop_back());
+        end
+      end
+    endfunction
+
+    // Counts for a head as it reaches the node's pins with the link up
+    function void count_head(head_t head, packet_e kind);
+      int target_router, target_term;
+      counts.walk(router, port, head.src, head.dst, int'(head.length));
+      target_router = int'(head.dst.router);
+      target_term = int'(head.dst.term);
+      if (head.kind[1]) begin
+        if (kind == PacketLate) counts.late[target_router][target_term]++;
+      end else if (kind == PacketAged) counts.lifetime_drops[target_router][target_term]++;
+      else if (kind == PacketNormal)
+        counts.walk(target_router, target_term, head.dst, head.src, (head.kind == KindWriteReq) ? 1 : 3);
     endfunction
 
     function void step(flit_t tx_flit, credit_t rx_credit, logic sleep_req, logic ready);
       int occupancy[cj_link_pkg::MaxVcs];
+      bit busy;
 
       // Flits from the global port
-      if (tx_flit.valid) begin
+      if (tx_flit.valid && !up) fail($sformatf("remote group %0d: flit while link down", group));
+      else if (tx_flit.valid) begin
         int vc;
         vc = int'(tx_flit.vc);
-        if (!up) fail($sformatf("remote group %0d: flit while link down", group));
         if (sleep_req || sleep_ack) fail($sformatf("remote group %0d: flit sent while asleep", group));
-        checker_out.observe(tx_flit);
+        checker_out.observe(tx_flit, 0);
+        flits_out++;
         for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? out_used[v] : 0;
         if (!credit_allows(occupancy, NumVcs, GlobalDepth, cap, vc))
           fail($sformatf("global %0d.%0d: sent on VC %0d without credit", router, port, vc));
@@ -811,34 +1101,84 @@ package group_pkg;
         end
         credits_owed.push_back(vc);
       end
-      tx_credit = '0;
       if (credits_owed.size() > 0 && chance(80)) begin
-        tx_credit = '{valid: 1'b1, vc: VcWidth'(credits_owed.pop_front())};
-        out_used[tx_credit.vc]--;
+        credit_cable.push_back(credits_owed.pop_front());
+        credit_cable_due.push_back(now + cable_delay);
       end
-      if (up && !remote_hold && source_left > 0 && source_outstanding < 24 && chance(30)) source_request();
+      while (late_due.size() > 0 && late_due[0] <= now) begin
+        flit_t flit;
+        flit = late_flit.pop_front();
+        void'(late_due.pop_front());
+        out_queue.push_back(flit);
+        out_due.push_back(now);
+        out_kind.push_back(flit.head ? PacketLate : PacketNormal);
+      end
+      if (up && !remote_hold) begin
+        if (source_left > 0 && source_outstanding < 24 && chance(30)) source_request();
+        if (aged_left > 0 && chance(5)) source_doomed(1);
+        if (misrouted_left > 0 && chance(5)) source_doomed(0);
+      end
 
       // Credits for our responses
-      if (rx_credit.valid) begin
-        if (!up) fail($sformatf("remote group %0d: credit while link down", group));
+      if (rx_credit.valid && !up) fail($sformatf("remote group %0d: credit while link down", group));
+      else if (rx_credit.valid) begin
         used[rx_credit.vc]--;
         if (used[rx_credit.vc] < 0) fail($sformatf("remote group %0d: extra credit on VC %0d", group, rx_credit.vc));
       end
 
-      // Responses toward the global port, whole packets on VC 4
-      rx_flit = '0;
+      // Responses and requests toward the global port, whole packets per VC
       for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? used[v] : 0;
       if (up && !remote_hold && out_queue.size() > 0 && out_due[0] <= now &&
           credit_allows(occupancy, NumVcs, GlobalDepth, cap, int'(out_queue[0].vc))) begin
-        rx_flit = out_queue.pop_front();
+        flit_t flit;
+        flit = out_queue.pop_front();
         void'(out_due.pop_front());
-        used[rx_flit.vc]++;
-        checker_in.observe(rx_flit);
-        if (rx_flit.head) responses++;
+        used[flit.vc]++;
+        checker_in.observe(flit, cable_delay);
+        if (flit.head) responses++;
+        cable_flit.push_back(flit);
+        cable_kind.push_back(out_kind.pop_front());
+        cable_due.push_back(now + cable_delay);
+      end
+
+      // Cable toward the node
+      busy = 0;
+      rx_flit = '0;
+      tx_credit = '0;
+      if (probe) begin
+        head_t head;
+        head = source_head_for(make_node(own_group, 0, 0), 0, source_offset(0), '0);
+        rx_flit = '{valid: 1'b1, head: 1'b1, tail: 1'b1, poison: 1'b0, vc: 3'd1, data: head};
+        tx_credit = '{valid: 1'b1, vc: 3'd4};
+        probe = 0;
+        busy = 1;
+      end else begin
+        if (cable_flit.size() > 0 && cable_due[0] <= now) begin
+          packet_e kind;
+          rx_flit = cable_flit.pop_front();
+          kind = cable_kind.pop_front();
+          void'(cable_due.pop_front());
+          busy = 1;
+          if (!up) stale_flits++;
+          else begin
+            flits_in++;
+            if (rx_flit.head) count_head(head_t'(rx_flit.data), kind);
+          end
+        end
+        if (credit_cable.size() > 0 && credit_cable_due[0] <= now) begin
+          int vc;
+          vc = credit_cable.pop_front();
+          void'(credit_cable_due.pop_front());
+          tx_credit = '{valid: 1'b1, vc: VcWidth'(vc)};
+          busy = 1;
+          if (up) out_used[vc]--;
+        end
       end
 
       // Sleep handshake of the global port
+      meter.sample(sleep_req, sleep_ack);
       if (!up) begin
+        if (sleep_ack) meter.ack_fell();
         sleep_ack = 0;
         ack_armed = 0;
         wake_armed = 0;
@@ -859,10 +1199,11 @@ package group_pkg;
         if (now >= ack_due) begin
           sleep_ack = 0;
           wake_armed = 0;
+          meter.ack_fell();
         end
       end
 
-      if (!up && ready) up = 1;
+      if (!up && !busy && ready && cable_flit.size() == 0 && credit_cable.size() == 0) up = 1;
     endfunction
   endclass
 
@@ -875,6 +1216,7 @@ package group_pkg;
     int w_count;
     longint ready_time;
     int r_sent;
+    bit loaded;
     resp_e resp[2];
   endclass
 
@@ -887,11 +1229,20 @@ package group_pkg;
     group_mem_txn reads[$];
     group_mem_txn writes[$];
     group_mem_txn r_current;
+    group_mem_txn r_driven;
     bit id_busy[64];
     int outstanding;
     int ready_percent;
     int latency_max;
     int accesses;
+
+    // Read data of different IDs interleaved beat by beat, as AXI4 allows
+    bit interleave;
+    int interleaved_beats;
+
+    // Until this cycle no response is given and requests are taken only now and then
+    longint hold_until;
+    int hold_ready_percent;
 
     function new(int router, int term);
       this.router = router;
@@ -899,6 +1250,10 @@ package group_pkg;
       memory = memory_index(make_node(own_group, router, term));
       ready_percent = 75;
       latency_max = 30;
+      interleave = 0;
+      interleaved_beats = 0;
+      hold_until = 0;
+      hold_ready_percent = 5;
       reset();
     endfunction
 
@@ -908,8 +1263,13 @@ package group_pkg;
       reads.delete();
       writes.delete();
       r_current = null;
+      r_driven = null;
       outstanding = 0;
       for (int i = 0; i < 64; i++) id_busy[i] = 0;
+    endfunction
+
+    function bit held();
+      return now < hold_until;
     endfunction
 
     function void check_address(axi_ax_t ax, bit write);
@@ -928,6 +1288,17 @@ package group_pkg;
       else id_busy[ax.id] = 1;
       outstanding++;
       accesses++;
+    endfunction
+
+    function void load(group_mem_txn txn);
+      logic [31:0] base;
+      base = txn.ax.addr[31:0];
+      for (int beat = 0; beat < 2; beat++) begin
+        txn.resp[beat] = region_resp(base, beat);
+        for (int lane = 0; lane < 32; lane++)
+        txn.data[beat][8*lane+:8] = store.read_byte(memory, base + 32 * beat + lane);
+      end
+      txn.loaded = 1;
     endfunction
 
     function void step(axi_req_t req);
@@ -983,17 +1354,18 @@ package group_pkg;
         reads.push_back(txn);
       end
       if (rsp.r_valid && req.r_ready) begin
-        r_current.r_sent++;
-        if (r_current.r_sent == 2) begin
+        if (r_current != null && r_driven != r_current) interleaved_beats++;
+        r_driven.r_sent++;
+        if (r_driven.r_sent == 2) begin
           foreach (reads[i])
-          if (reads[i] == r_current) begin
+          if (reads[i] == r_driven) begin
             reads.delete(i);
             break;
           end
-          id_busy[r_current.ax.id] = 0;
+          id_busy[r_driven.ax.id] = 0;
           outstanding--;
-          r_current = null;
-        end
+          if (r_current == r_driven) r_current = null;
+        end else if (r_current == null) r_current = r_driven;
       end
       if (rsp.b_valid && req.b_ready) begin
         foreach (writes[i])
@@ -1005,33 +1377,26 @@ package group_pkg;
         outstanding--;
       end
 
-      rsp.aw_ready = chance(ready_percent);
-      rsp.w_ready = aw_queue.size() != 0 && chance(ready_percent);
-      rsp.ar_ready = chance(ready_percent);
+      rsp.aw_ready = chance(held() ? hold_ready_percent : ready_percent);
+      rsp.w_ready = aw_queue.size() != 0 && chance(held() ? hold_ready_percent : ready_percent);
+      rsp.ar_ready = chance(held() ? hold_ready_percent : ready_percent);
 
-      // Read data, both beats back to back once started
+      // Read data, a burst's beats back to back unless interleaving
       if (!(rsp.r_valid && !req.r_ready)) begin
+        group_mem_txn ready[$];
         rsp.r_valid = 0;
-        if (r_current == null) begin
-          group_mem_txn ready[$];
-          foreach (reads[i]) if (reads[i].ready_time <= now) ready.push_back(reads[i]);
-          if (ready.size() != 0 && chance(ready_percent)) begin
-            logic [31:0] base;
-            r_current = ready[pick(0, ready.size() - 1)];
-            base = r_current.ax.addr[31:0];
-            for (int beat = 0; beat < 2; beat++) begin
-              r_current.resp[beat] = region_resp(base, beat);
-              for (int lane = 0; lane < 32; lane++)
-              r_current.data[beat][8*lane+:8] = store.read_byte(memory, base + 32 * beat + lane);
-            end
-          end
-        end
-        if (r_current != null) begin
+        r_driven = null;
+        foreach (reads[i]) if (reads[i].ready_time <= now) ready.push_back(reads[i]);
+        if (held()) r_driven = null;
+        else if (r_current != null && !(interleave && chance(50))) r_driven = r_current;
+        else if (ready.size() != 0 && chance(ready_percent)) r_driven = ready[pick(0, ready.size() - 1)];
+        if (r_driven != null) begin
+          if (!r_driven.loaded) load(r_driven);
           rsp.r_valid = 1;
-          rsp.r.id = r_current.ax.id;
-          rsp.r.data = r_current.data[r_current.r_sent];
-          rsp.r.resp = r_current.resp[r_current.r_sent];
-          rsp.r.last = (r_current.r_sent == 1);
+          rsp.r.id = r_driven.ax.id;
+          rsp.r.data = r_driven.data[r_driven.r_sent];
+          rsp.r.resp = r_driven.resp[r_driven.r_sent];
+          rsp.r.last = (r_driven.r_sent == 1);
           rsp.r.user = '0;
         end
       end
@@ -1040,7 +1405,7 @@ package group_pkg;
         group_mem_txn ready[$];
         rsp.b_valid = 0;
         foreach (writes[i]) if (writes[i].ready_time <= now) ready.push_back(writes[i]);
-        if (ready.size() != 0 && chance(ready_percent)) begin
+        if (!held() && ready.size() != 0 && chance(ready_percent)) begin
           group_mem_txn txn;
           txn = ready[pick(0, ready.size() - 1)];
           rsp.b_valid = 1;
@@ -1092,11 +1457,16 @@ package group_pkg;
     int hot_term;
     int fixed_group;
     bit full_lines;
+    bit hold;
+    int drop_percent;
+    int late_percent;
+    bit timeouts_allowed;
 
     // Results
     int bursts_done;
     int beats_checked;
     int issued[5];
+    int timeouts_seen;
 
     function new(int router, int term);
       this.router = router;
@@ -1116,6 +1486,11 @@ package group_pkg;
       hot_router = -1;
       fixed_group = -1;
       full_lines = 0;
+      hold = 0;
+      drop_percent = 0;
+      late_percent = 0;
+      timeouts_allowed = 0;
+      timeouts_seen = 0;
       reset();
     endfunction
 
@@ -1218,6 +1593,10 @@ package group_pkg;
       region = 4'h0;
       if (chance(error_percent)) region = (pick(0, 2) == 0) ? 4'hC : ((pick(0, 1) == 0) ? 4'hD : 4'hE);
       offset = {region, 28'(pick(0, window - 1))};
+
+      // Remote groups lose some requests and answer others after the timeout
+      if (kind == TargetRemote && chance(drop_percent + late_percent))
+        offset[27:26] = chance(drop_percent * 100 / (drop_percent + late_percent)) ? 2'(ActDrop) : 2'(ActLate);
       if (burst.ax.burst == BurstWrap || full_lines) offset = offset & ~32'(nbytes - 1);
       if (full_lines) offset = offset & ~32'h3F;
       if (burst.ax.burst == BurstIncr) begin
@@ -1259,9 +1638,40 @@ package group_pkg;
       end
     endfunction
 
+    function bit remote_target(ep_burst burst);
+      return int'(burst.ax.addr[47:40]) != own_group;
+    endfunction
+
+    function bit times_out(ep_burst burst, ep_line line);
+      return !burst.decerr && remote_target(burst) && region_action(line.offset()) inside {ActDrop, ActLate};
+    endfunction
+
     function resp_e line_resp(ep_burst burst, ep_line line);
       if (burst.decerr) return RespDecerr;
+      if (times_out(burst, line)) return RespSlverr;
       return line.memory_resp(burst.write);
+    endfunction
+
+    // Expected counts and flits of a burst the port has taken
+    function void count_burst(ep_burst burst);
+      node_id_t target;
+      if (burst.decerr) begin
+        counts.decode_errors[router][term]++;
+        return;
+      end
+      target = node_id_t'(burst.ax.addr[47:32]);
+      counts.requests[router][term] += burst.lines.size();
+      foreach (burst.lines[l]) begin
+        int flits;
+        flits = request_flits(burst.write, burst.lines[l].mask);
+        if (times_out(burst, burst.lines[l])) counts.timeouts[router][term]++;
+        counts.walk(router, term, node, target, flits);
+        if (remote_target(burst)) continue;
+
+        // A loopback response leaves from the issuing endpoint toward terminal 15 and turns round again
+        if (target.term == LoopTerm) counts.walk(router, term, node, target, burst.write ? 1 : 3);
+        else counts.walk(int'(target.router), int'(target.term), target, node, burst.write ? 1 : 3);
+      end
     endfunction
 
     function void check_read(axi_r_t r);
@@ -1278,6 +1688,13 @@ package group_pkg;
       beat = read_beat[id];
       line = burst.lines[burst.beat_line[beat]];
       expected = line_resp(burst, line);
+      if (line.observed_resp < 0) begin
+        line.observed_resp = int'(r.resp);
+        if (timeouts_allowed && r.resp == RespSlverr && expected == RespOkay) timeouts_seen++;
+      end else if (line.observed_resp != int'(r.resp))
+        fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, earlier beats of its line had %0d", index,
+                       burst.ax.addr, id, beat, r.resp, line.observed_resp));
+      if (timeouts_allowed && r.resp == RespSlverr && expected == RespOkay) expected = RespSlverr;
       if (r.resp != expected)
         fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, expected %0d", index, burst.ax.addr, id, beat,
                        r.resp, expected));
@@ -1324,6 +1741,13 @@ package group_pkg;
         fail($sformatf("master %0d: B for %h before its last W beat", index, burst.ax.addr));
       expected = RespOkay;
       foreach (burst.lines[l]) expected = worse(expected, line_resp(burst, burst.lines[l]));
+      foreach (burst.lines[l]) burst.lines[l].observed_resp = int'(b.resp);
+
+      // With timeouts allowed every burst is one line, so SLVERR tells that line timed out
+      if (timeouts_allowed && b.resp == RespSlverr && expected == RespOkay) begin
+        expected = RespSlverr;
+        timeouts_seen++;
+      end
       if (b.resp != expected)
         fail($sformatf("master %0d: write %h ID %0d resp %0d, expected %0d", index, burst.ax.addr, id, b.resp,
                        expected));
@@ -1340,7 +1764,8 @@ package group_pkg;
         ep_burst burst;
         burst = aw_pending.pop_front();
         memref.on_write_issue(burst);
-        if (!burst.decerr && int'(burst.ax.addr[47:40]) != own_group) remote_expect.add(burst);
+        count_burst(burst);
+        if (!burst.decerr && remote_target(burst)) remote_expect.add(burst);
         write_out[burst.ax.id].push_back(burst);
         w_order.push_back(burst);
         in_flight++;
@@ -1355,7 +1780,8 @@ package group_pkg;
         ep_burst burst;
         burst = ar_pending.pop_front();
         memref.on_read_issue(burst);
-        if (!burst.decerr && int'(burst.ax.addr[47:40]) != own_group) remote_expect.add(burst);
+        count_burst(burst);
+        if (!burst.decerr && remote_target(burst)) remote_expect.add(burst);
         read_out[burst.ax.id].push_back(burst);
         in_flight++;
       end
@@ -1366,11 +1792,11 @@ package group_pkg;
 
       // Requests hold until taken
       if (!(req.aw_valid && !rsp.aw_ready)) begin
-        req.aw_valid = aw_pending.size() > 0 && chance(valid_percent);
+        req.aw_valid = !hold && aw_pending.size() > 0 && chance(valid_percent);
         if (req.aw_valid) req.aw = aw_pending[0].ax;
       end
       if (!(req.ar_valid && !rsp.ar_ready)) begin
-        req.ar_valid = ar_pending.size() > 0 && chance(valid_percent);
+        req.ar_valid = !hold && ar_pending.size() > 0 && chance(valid_percent);
         if (req.ar_valid) req.ar = ar_pending[0].ax;
       end
       if (!(req.w_valid && !rsp.w_ready)) begin
@@ -1400,6 +1826,7 @@ package group_pkg;
     logic [31:0] read_data;
     bit error;
     bit done;
+    int wait_states;
   endclass
 
   class group_apb;
@@ -1408,6 +1835,10 @@ package group_pkg;
     group_apb_op queue[$];
     group_apb_op current;
     group_apb_op finished;
+
+    // The access started in the first cycle after reset may take one wait state more
+    bit first_after_reset;
+    int wait_limit;
 
     function new(int router);
       this.router = router;
@@ -1418,6 +1849,7 @@ package group_pkg;
       req = '0;
       current = null;
       queue.delete();
+      first_after_reset = 0;
     endfunction
 
     function group_apb_op push(bit write, logic [11:0] addr, logic [31:0] data, int expect_error);
@@ -1437,6 +1869,12 @@ package group_pkg;
 
     function void step(apb_resp_t rsp);
       finished = null;
+      if (current != null && req.penable && !rsp.pready) begin
+        current.wait_states++;
+        if (current.wait_states == wait_limit + 1)
+          fail($sformatf("router %0d: APB %s %h takes more than %0d wait states", router,
+                         current.write ? "write" : "read", current.addr, wait_limit));
+      end
       if (current != null && req.penable && rsp.pready) begin
         finished = current;
         current.error = rsp.pslverr;
@@ -1456,6 +1894,8 @@ package group_pkg;
       end
       if (queue.size() > 0) begin
         current = queue.pop_front();
+        wait_limit = first_after_reset ? 3 : 2;
+        first_after_reset = 0;
         req.psel = 1;
         req.penable = 0;
         req.pwrite = current.write;

@@ -30,7 +30,7 @@ module tb;
   logic [30:8] link_ready[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
-    cj_dfr u_node (
+    group_node u_node (
         .clk_i           (clk),
         .rst_ni          (rst_n),
         .apb_req_i       (apb_req[r]),
@@ -61,6 +61,7 @@ module tb;
   longint enable_done[NumRouters];
   bit running;
   int cycles_out_of_reset;
+  int idle_time;
 
   // Hop latency at transit routers
   longint rx_seen[longint];
@@ -155,16 +156,18 @@ module tb;
       if (!rst_n || cycles_out_of_reset <= 2) check_quiet_outputs();
       watch_hops();
 
-      // Cluster side
+      // Cluster side, reset with the group
       for (int r = 0; r < NumRouters; r++)
       for (int t = 0; t < TermsUsed; t++) begin
-        if (!enabled[r] && ((master[r][t].req.aw_valid && cl_resp[r][t].aw_ready) ||
-                            (master[r][t].req.ar_valid && cl_resp[r][t].ar_ready)))
-          fail($sformatf("router %0d: initiator port %0d took a request while ENABLE is 0 (CTRL write setup edge %0d, completion edge %0d, handshake edge %0d)",
-                         r, t, enable_setup[r], enable_done[r], now));
-        master[r][t].step(cl_resp[r][t]);
+        if (rst_n) begin
+          if (!enabled[r] && ((master[r][t].req.aw_valid && cl_resp[r][t].aw_ready) ||
+                              (master[r][t].req.ar_valid && cl_resp[r][t].ar_ready)))
+            fail($sformatf("router %0d: initiator port %0d took a request while ENABLE is 0 (CTRL write setup edge %0d, completion edge %0d, handshake edge %0d)",
+                           r, t, enable_setup[r], enable_done[r], now));
+          master[r][t].step(cl_resp[r][t]);
+          memory[r][t].step(mem_req[r][t]);
+        end
         cl_req[r][t] <= master[r][t].req;
-        memory[r][t].step(mem_req[r][t]);
         mem_resp[r][t] <= memory[r][t].rsp;
       end
 
@@ -172,16 +175,18 @@ module tb;
 
       // Configuration
       for (int r = 0; r < NumRouters; r++) begin
-        if (apb[r].req.psel && !apb[r].req.penable && apb[r].req.pwrite && apb[r].req.paddr == 12'h000)
-          enable_setup[r] = now;
-        apb[r].step(apb_resp[r]);
-        apb_req[r] <= apb[r].req;
-        if (apb[r].finished != null && apb[r].finished.write && apb[r].finished.addr == 12'h000 &&
-            !apb[r].finished.error)
-        begin
-          enabled[r] = apb[r].finished.data[0];
-          enable_done[r] = now;
+        if (rst_n) begin
+          if (apb[r].req.psel && !apb[r].req.penable && apb[r].req.pwrite && apb[r].req.paddr == 12'h000)
+            enable_setup[r] = now;
+          apb[r].step(apb_resp[r]);
+          if (apb[r].finished != null && apb[r].finished.write && apb[r].finished.addr == 12'h000 &&
+              !apb[r].finished.error)
+          begin
+            enabled[r] = apb[r].finished.data[0];
+            enable_done[r] = now;
+          end
         end
+        apb_req[r] <= apb[r].req;
       end
     end
     cycle++;
@@ -199,10 +204,14 @@ module tb;
     for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].lost_bursts(lost);
     memref.on_reset(lost);
     remote_expect.forget_all();
+    counts.clear();
+    sighting.delete();
+    idle_time = 0;
     rst_n = 1'b0;
     for (int r = 0; r < NumRouters; r++) begin
       for (int t = 0; t < TermsUsed; t++) begin
         master[r][t].reset();
+        master[r][t].hold = 1;
         memory[r][t].reset();
       end
       apb[r].reset();
@@ -215,9 +224,12 @@ module tb;
     repeat (hold) @(negedge clk);
   endtask
 
-  task automatic release_reset();
+  // Models step from the first edge that samples the reset high, so an access they have queued starts
+  // in the first cycle after the reset ends
+  task automatic release_reset(bit probe_link = 0);
     @(negedge clk);
     rst_n = 1'b1;
+    if (probe_link) remote[0].probe = 1;
   endtask
 
   task automatic wait_apb();
@@ -264,6 +276,7 @@ module tb;
     wait_apb();
     check_config();
     if (enable) set_enable(1);
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].hold = 0;
 
     // Remote groups send nothing before this point, because a flit reaching a port that has no role yet is dropped
     remote_hold = 0;
@@ -308,13 +321,181 @@ module tb;
     while (!traffic_idle()) @(posedge clk);
   endtask
 
-  // Drained node, no drops, every remote request seen once
+  task automatic write_all(logic [11:0] addr, logic [31:0] value);
+    for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, addr, value, 0));
+    wait_apb();
+  endtask
+
+  // Stop new requests and wait until none is waiting on a port, so that an ENABLE write meets no AW or AR
+  task automatic quiesce_requests();
+    bit waiting;
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].hold = 1;
+    do begin
+      @(posedge clk);
+      waiting = 0;
+      for (int r = 0; r < NumRouters; r++)
+      for (int t = 0; t < TermsUsed; t++) if (master[r][t].req.aw_valid || master[r][t].req.ar_valid) waiting = 1;
+    end while (waiting);
+  endtask
+
+  function automatic void compare(int r, logic [11:0] addr, logic [31:0] seen, longint expected, string what);
+    if (seen !== 32'(expected)) fail($sformatf("router %0d: %s at %h reads %0d, expected %0d", r, what, addr, seen,
+                                                expected));
+    else pass_check();
+  endfunction
+
+  // Every event counter against the reference, and the link ports also against their pins
+  task automatic check_counters();
+    group_apb_op router_op[NumRouters][4];
+    group_apb_op endpoint_op[NumRouters][8][5];
+    group_apb_op port_op[NumRouters][32][4];
+    int timeouts_read, late_read, lifetime_read, timeouts_seen;
+    string endpoint_names[5] = '{"REQUESTS", "TIMEOUTS", "LATE_RESPONSES", "DECODE_ERRORS", "LIFETIME_DROPS"};
+
+    for (int r = 0; r < NumRouters; r++) begin
+      for (int i = 0; i < 4; i++) router_op[r][i] = apb[r].push(0, 12'h400 + 12'(4 * i), 0, 0);
+      for (int k = 0; k < 8; k++)
+      for (int i = 0; i < 5; i++) endpoint_op[r][k][i] = apb[r].push(0, 12'h500 + 12'(32 * k + 4 * i), 0, 0);
+      for (int p = 0; p < 32; p++)
+      for (int i = 0; i < 4; i++) port_op[r][p][i] = apb[r].push(0, 12'h600 + 12'(16 * p + 4 * i), 0, 0);
+    end
+    wait_apb();
+
+    timeouts_read = 0;
+    late_read = 0;
+    lifetime_read = 0;
+    for (int r = 0; r < NumRouters; r++) begin
+      // Minimal routing only, and no reference for bank conflicts
+      compare(r, 12'h400, router_op[r][0].read_data, 0, "NONMINIMAL");
+      compare(r, 12'h404, router_op[r][1].read_data, 0, "PROGRESSIVE");
+      compare(r, 12'h40C, router_op[r][3].read_data, counts.route_drops[r], "ROUTE_DROPS");
+
+      for (int k = 0; k < 8; k++) begin
+        int expected[5];
+        expected = '{counts.requests[r][k], counts.timeouts[r][k], counts.late[r][k], counts.decode_errors[r][k],
+                     counts.lifetime_drops[r][k]};
+        timeouts_read += int'(endpoint_op[r][k][1].read_data);
+        late_read += int'(endpoint_op[r][k][2].read_data);
+        lifetime_read += int'(endpoint_op[r][k][4].read_data);
+        for (int i = 0; i < 5; i++) begin
+          if (!counts.timeouts_known && i inside {1, 2, 4}) continue;
+          compare(r, 12'h500 + 12'(32 * k + 4 * i), endpoint_op[r][k][i].read_data, expected[i],
+                  $sformatf("endpoint %0d %s", k, endpoint_names[i]));
+        end
+      end
+
+      for (int p = 0; p < 32; p++) begin
+        int pins_in, pins_out, sleep_cycles, wakes, slack;
+        bit pins;
+        logic [31:0] flits_in, flits_out;
+        flits_in = port_op[r][p][0].read_data;
+        flits_out = port_op[r][p][1].read_data;
+        slack = counts.drop_slack[r][p];
+        if (counts.flits_known) begin
+          if (flits_in > 32'(counts.flits_in[r][p]) || flits_in < 32'(counts.flits_in[r][p] - slack))
+            fail($sformatf("router %0d: port %0d FLITS_IN %0d, expected %0d (less up to %0d dropped)", r, p, flits_in,
+                           counts.flits_in[r][p], slack));
+          else pass_check();
+          compare(r, 12'h604 + 12'(16 * p), flits_out, counts.flits_out[r][p], $sformatf("port %0d FLITS_OUT", p));
+        end
+
+        // Link ports as counted on their pins
+        pins = 0;
+        sleep_cycles = 0;
+        wakes = 0;
+        foreach (link[l])
+        for (int e = 0; e < 2; e++)
+        if (link[l].router[e] == r && link[l].port[e] == p) begin
+          pins = 1;
+          pins_in = link[l].flits_in[e];
+          pins_out = link[l].flits_out[e];
+          sleep_cycles = link[l].meter[e].cycles;
+          wakes = link[l].meter[e].wakes;
+        end
+        foreach (remote[j])
+        if (remote[j].router == r && remote[j].port == p) begin
+          pins = 1;
+          pins_in = remote[j].flits_in;
+          pins_out = remote[j].flits_out;
+          sleep_cycles = remote[j].meter.cycles;
+          wakes = remote[j].meter.wakes;
+        end
+        if (pins) begin
+          if (flits_in > 32'(pins_in) || flits_in < 32'(pins_in - slack))
+            fail($sformatf("router %0d: port %0d FLITS_IN %0d, %0d flits arrived with the link up", r, p, flits_in,
+                           pins_in));
+          else pass_check();
+          compare(r, 12'h604 + 12'(16 * p), flits_out, pins_out, $sformatf("port %0d FLITS_OUT (pins)", p));
+        end
+
+        // Ports inside the node have no link layer we can see, so their sleep counts are known only with sleep off
+        if (pins || (p >= 8 && p < 31) || idle_time == 0) begin
+          compare(r, 12'h608 + 12'(16 * p), port_op[r][p][2].read_data, sleep_cycles, $sformatf("port %0d SLEEP_CYCLES", p));
+          compare(r, 12'h60C + 12'(16 * p), port_op[r][p][3].read_data, wakes, $sformatf("port %0d WAKES", p));
+        end
+      end
+    end
+
+    // Where only the counters know which requests timed out, every timeout is a lifetime drop or a late response
+    if (!counts.timeouts_known) begin
+      timeouts_seen = 0;
+      for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) timeouts_seen += master[r][t].timeouts_seen;
+      $display("timeouts: %0d seen on the AXI ports, %0d counted, %0d lifetime drops, %0d late responses",
+               timeouts_seen, timeouts_read, lifetime_read, late_read);
+      if (timeouts_read != timeouts_seen)
+        fail($sformatf("TIMEOUTS add up to %0d, %0d lines answered SLVERR by timeout", timeouts_read, timeouts_seen));
+      else if (timeouts_read != lifetime_read + late_read)
+        fail($sformatf("%0d timeouts, but %0d lifetime drops and %0d late responses", timeouts_read, lifetime_read,
+                       late_read));
+      else pass_check();
+    end
+  endtask
+
+  // INT_STATUS follows the counters, irq follows status and mask, and a write of ones clears
+  task automatic check_interrupts();
+    group_apb_op status_op[NumRouters];
+    group_apb_op event_op[NumRouters][$];
+    logic [4:0] expected[NumRouters];
+
+    for (int r = 0; r < NumRouters; r++) begin
+      status_op[r] = apb[r].push(0, 12'h03C, 0, 0);
+      event_op[r].push_back(apb[r].push(0, 12'h40C, 0, 0));
+      for (int k = 0; k < 8; k++)
+      for (int i = 1; i < 5; i++) event_op[r].push_back(apb[r].push(0, 12'h500 + 12'(32 * k + 4 * i), 0, 0));
+    end
+    wait_apb();
+    for (int r = 0; r < NumRouters; r++) begin
+      expected[r] = '0;
+      if (event_op[r][0].read_data != 0) expected[r][0] = 1'b1;
+      for (int k = 0; k < 8; k++)
+      for (int i = 1; i < 5; i++) if (event_op[r][1+4*k+i-1].read_data != 0) expected[r][i] = 1'b1;
+      compare(r, 12'h03C, status_op[r].read_data, expected[r], "INT_STATUS");
+      if (irq[r] !== 1'b0) fail($sformatf("router %0d: irq high with INT_MASK 0", r));
+    end
+
+    write_all(12'h040, 32'h1F);
+    repeat (3) @(posedge clk);
+    for (int r = 0; r < NumRouters; r++) begin
+      read_expect(r, 12'h040, 32'h1F, "INT_MASK");
+      if (irq[r] !== (expected[r] != 0)) fail($sformatf("router %0d: irq %0b with INT_STATUS %b", r, irq[r], expected[r]));
+      else pass_check();
+    end
+
+    write_all(12'h03C, 32'h1F);
+    repeat (3) @(posedge clk);
+    for (int r = 0; r < NumRouters; r++) begin
+      read_expect(r, 12'h03C, 0, "INT_STATUS after clear");
+      if (irq[r] !== 1'b0) fail($sformatf("router %0d: irq still high after INT_STATUS clear", r));
+    end
+    write_all(12'h040, 0);
+  endtask
+
+  // Drained node, counters and interrupts, every remote request seen once
   task automatic final_checks();
     repeat (600) @(posedge clk);
-    for (int r = 0; r < NumRouters; r++) begin
-      read_expect(r, 12'h004, 32'h0000FF03, "STATUS");
-      read_expect(r, 12'h40C, 0, "ROUTE_DROPS");
-    end
+    for (int r = 0; r < NumRouters; r++) read_expect(r, 12'h004, 32'h0000FF03, "STATUS");
+    check_counters();
+    check_interrupts();
     if (remote_expect.waiting.size() != 0)
       fail($sformatf("%0d request lines for remote groups never arrived (first line %h)",
                      remote_expect.waiting.size(), remote_expect.waiting[0].line));
@@ -327,18 +508,6 @@ module tb;
       master[r][t].weight = weight;
       master[r][t].bursts_left = count;
     end
-  endfunction
-
-  function automatic int outstanding_flits();
-    int total;
-    total = 0;
-    for (int r = 0; r < NumRouters; r++)
-    for (int t = 0; t < TermsUsed; t++)
-    for (int id = 0; id < 256; id++) begin
-      foreach (master[r][t].read_out[id][i]) total += 4 * master[r][t].read_out[id][i].lines.size();
-      foreach (master[r][t].write_out[id][i]) total += 4 * master[r][t].write_out[id][i].lines.size();
-    end
-    return total;
   endfunction
 
   // Scenarios
@@ -381,6 +550,7 @@ module tb;
       void'(apb[r].push(1, 12'h024, 24, 0));
     end
     wait_apb();
+    idle_time = 24;
 
     // Mixed traffic, mostly remote, some errors
     for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].error_percent = 5;
@@ -389,24 +559,37 @@ module tb;
   endtask
 
   task automatic run_loopback();
-    int peak;
-    peak = 0;
-    for (int r = 0; r < NumRouters; r++)
-    for (int t = 0; t < TermsUsed; t++) begin
-      master[r][t].full_lines = 1;
-      master[r][t].max_len = 15;
-      master[r][t].max_outstanding = 40;
-      master[r][t].valid_percent = 100;
+    int peak[NumRouters];
+    for (int r = 0; r < NumRouters; r++) begin
+      peak[r] = 0;
+      for (int t = 0; t < TermsUsed; t++) begin
+        master[r][t].full_lines = 1;
+        master[r][t].max_len = 15;
+        master[r][t].max_outstanding = 40;
+        master[r][t].valid_percent = 100;
+      end
     end
     set_masters('{0, 0, 1, 0, 0}, bursts);
     while (!traffic_idle()) begin
-      int flits;
       repeat (20) @(posedge clk);
-      flits = outstanding_flits();
-      if (flits > peak) peak = flits;
+      for (int r = 0; r < NumRouters; r++) begin
+        int flits;
+        flits = 0;
+        for (int t = 0; t < TermsUsed; t++)
+        for (int id = 0; id < 256; id++) begin
+          foreach (master[r][t].read_out[id][i]) flits += 4 * master[r][t].read_out[id][i].lines.size();
+          foreach (master[r][t].write_out[id][i]) flits += 4 * master[r][t].write_out[id][i].lines.size();
+        end
+        if (flits > peak[r]) peak[r] = flits;
+      end
     end
-    $display("loopback: peak of %0d flits outstanding over the group", peak);
-    if (peak <= 64 * NumRouters) fail($sformatf("loopback load reached only %0d flits", peak));
+
+    // Each node must have held more loopback flits in flight than port 31 can buffer
+    for (int r = 0; r < NumRouters; r++) begin
+      $display("loopback: router %0d peak of %0d flits outstanding", r, peak[r]);
+      if (peak[r] <= LocalDepth) fail($sformatf("router %0d: loopback load reached only %0d flits", r, peak[r]));
+      else pass_check();
+    end
   endtask
 
   task automatic run_hot_cluster();
@@ -430,7 +613,7 @@ module tb;
   endtask
 
   task automatic run_apb();
-    group_apb_op write, status, first;
+    group_apb_op write, status;
     logic [31:0] garbage;
 
     // Routing state is refused while ENABLE is 1
@@ -444,12 +627,17 @@ module tb;
       void'(apb[r].push(1, 12'h200, 32'h0000_031E, 1));
       void'(apb[r].push(1, 12'h01C, 32'h11, 0));
       void'(apb[r].push(0, 12'h044, 0, 1));
+      void'(apb[r].push(1, 12'h004, 0, 1));
+      void'(apb[r].push(1, 12'h400, 0, 1));
+      void'(apb[r].push(0, 12'h001, 0, 1));
+      void'(apb[r].push(0, 12'hFFC, 0, 1));
     end
     wait_apb();
     check_config();
     for (int r = 0; r < NumRouters; r++) read_expect(r, 12'h01C, 32'h11, "UGAL_THRESHOLD");
 
     // With ENABLE 0 and traffic in flight, a STATUS read after the write tells whether the node was drained
+    quiesce_requests();
     set_enable(0);
     for (int r = 0; r < NumRouters; r++) begin
       write = apb[r].push(1, 12'h100, 32'h1F1F1F1F, -1);
@@ -466,58 +654,176 @@ module tb;
     end
     check_config();
     set_enable(1);
-    wait_traffic();
-
-    // AXI and APB accesses in the first cycle after reset
-    reset_group(8);
-    master[0][0].weight = '{1, 0, 0, 0, 0};
-    master[0][0].valid_percent = 100;
-    master[0][0].bursts_left = 2;
-    first = apb[0].push(1, 12'h014, incarnation[0], 0);
-    release_reset();
-    wait_apb();
-    if (!first.done) fail("APB write in the first cycle after reset did not complete");
-    repeat (20) @(posedge clk);
-    if (master[0][0].in_flight != 0) fail("initiator port took a request before ENABLE");
-    configure(1);
-    wait_traffic();
-    set_masters('{1, 1, 0, 0, 0}, bursts / 2);
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].hold = 0;
     wait_traffic();
   endtask
 
+  // Group reset under traffic with long cables, then an APB access and a flit on a link in the first
+  // cycle after the reset ends
   task automatic run_reset();
-    int late;
+    group_apb_op first[NumRouters];
     foreach (link[l]) begin
       link[l].cable_delay = 200;
       link[l].credit_delay = 200;
     end
-    foreach (remote[j]) remote[j].latency_max = 400;
+    foreach (remote[j]) begin
+      remote[j].latency_max = 400;
+      remote[j].cable_delay = 150;
+    end
     for (int round = 0; round < 2; round++) begin
+      int stale;
       set_masters('{1, 2, 0, 0, 0}, bursts);
       repeat (pick(1500, 3000)) @(posedge clk);
       reset_group(10);
-      release_reset();
+      for (int r = 0; r < NumRouters; r++) begin
+        apb[r].first_after_reset = 1;
+        first[r] = apb[r].push(0, 12'h004, 0, 0);
+      end
+      release_reset(1);
+      wait_apb();
+      for (int r = 0; r < NumRouters; r++)
+      if (first[r].read_data !== 32'h0000FF03)
+        fail($sformatf("router %0d: STATUS read in the first cycle after reset returned %h", r, first[r].read_data));
+      else pass_check();
       configure(1);
+      stale = 0;
+      foreach (link[l]) stale += link[l].stale_flits;
+      foreach (remote[j]) stale += remote[j].stale_flits;
+      $display("reset %0d: %0d flits reached a node with its link down", round, stale);
     end
     set_masters('{1, 2, 0, 0, 0}, bursts);
     wait_traffic();
-    repeat (2000) @(posedge clk);
-    late = 0;
-    for (int r = 0; r < NumRouters; r++)
-    for (int t = 0; t < TermsUsed; t++) begin
-      group_apb_op op;
-      op = apb[r].push(0, 12'h508 + 12'(32 * t), 0, 0);
-      wait_apb();
-      late += int'(op.read_data);
-    end
+    wait_remotes();
     begin
       int stale;
       stale = 0;
       foreach (remote[j]) stale += remote[j].stale_heads;
-      $display("reset: %0d stale responses sent after the last reset, %0d counted late", stale, late);
-      if (late != stale) fail($sformatf("LATE_RESPONSES total %0d, expected %0d", late, stale));
-      else pass_check();
+      $display("reset: %0d responses were owed by remote groups at the last reset", stale);
     end
+  endtask
+
+  function automatic bit remotes_idle();
+    foreach (remote[j])
+    if (remote[j].out_queue.size() != 0 || remote[j].cable_flit.size() != 0 || remote[j].late_flit.size() != 0 ||
+        remote[j].aged_left != 0 ||
+        remote[j].misrouted_left != 0)
+      return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_remotes();
+    while (!remotes_idle()) @(posedge clk);
+  endtask
+
+  // A request waiting from the first cycle after reset is taken only once the CTRL write has completed,
+  // and ENABLE toggled under traffic never lets a request in early
+  task automatic run_enable();
+    reset_group(8);
+    for (int r = 0; r < NumRouters; r++) begin
+      master[r][0].hold = 0;
+      master[r][0].valid_percent = 100;
+      master[r][0].weight = '{1, 1, 0, 0, 0};
+      master[r][0].bursts_left = 4;
+    end
+    release_reset();
+    repeat (40) @(posedge clk);
+    for (int r = 0; r < NumRouters; r++)
+    if (!master[r][0].req.aw_valid && !master[r][0].req.ar_valid)
+      fail($sformatf("router %0d: no request waiting before ENABLE", r));
+    configure(1);
+    wait_traffic();
+
+    set_masters('{1, 1, 0, 0, 0}, bursts);
+    for (int round = 0; round < 4; round++) begin
+      repeat (pick(100, 400)) @(posedge clk);
+      set_enable(0);
+      repeat (pick(10, 100)) @(posedge clk);
+      set_enable(1);
+    end
+    wait_traffic();
+  endtask
+
+  // Timeouts, late responses, lifetime and route drops, with the interrupts they raise
+  task automatic run_errors();
+    int timeout;
+    lifetime = 1000;
+    timeout = 3000;
+    late_delay = timeout + 1536 + 1500;
+    write_all(12'h02C, lifetime);
+    write_all(12'h030, timeout);
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].drop_percent = 10;
+      master[r][t].late_percent = 10;
+      master[r][t].error_percent = 5;
+    end
+    foreach (remote[j]) begin
+      remote[j].source_router = j % NumRouters;
+      remote[j].source_term = j % TermsUsed;
+      remote[j].aged_left = 2;
+      remote[j].misrouted_left = 2;
+    end
+    set_masters('{1, 3, 0, 0, 1}, bursts);
+    wait_traffic();
+    wait_remotes();
+  endtask
+
+  // Writes of a few IDs to a few lines of one cluster while its memory stalls past the timeout. A write
+  // that timed out must never land after a newer write of its ID to the same line.
+  task automatic run_overwrite();
+    int timeout;
+    lifetime = 600;
+    timeout = 1200;
+    write_all(12'h02C, lifetime);
+    write_all(12'h030, timeout);
+    write_all(12'h028, 16);
+    write_all(12'h024, 8);
+    idle_time = 8;
+    counts.flits_known = 0;
+    counts.timeouts_known = 0;
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].hot_router = 1;
+      master[r][t].hot_term = 0;
+      master[r][t].full_lines = 1;
+      master[r][t].max_len = 1;
+      master[r][t].window = 'h200;
+      master[r][t].num_ids = 2;
+      master[r][t].write_percent = 70;
+      master[r][t].max_outstanding = 8;
+      master[r][t].timeouts_allowed = 1;
+    end
+    set_masters('{0, 0, 0, 1, 0}, bursts);
+    for (int round = 0; round < 3; round++) begin
+      repeat (pick(300, 800)) @(posedge clk);
+      memory[1][0].hold_until = now + 3000;
+      repeat (3000) @(posedge clk);
+    end
+    wait_traffic();
+
+    // Read every line back with nothing stalled
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].timeouts_allowed = 0;
+    master[0][0].write_percent = 0;
+    master[0][0].bursts_left = 32;
+    wait_traffic();
+  endtask
+
+  // Read data of different IDs interleaved by the memories
+  task automatic run_interleave();
+    int beats;
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      memory[r][t].interleave = 1;
+      master[r][t].write_percent = 30;
+      master[r][t].full_lines = 1;
+      master[r][t].max_len = 7;
+    end
+    set_masters('{1, 0, 1, 0, 0}, bursts);
+    wait_traffic();
+    beats = 0;
+    for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) beats += memory[r][t].interleaved_beats;
+    $display("interleave: %0d read beats given between the beats of another burst", beats);
+    if (beats == 0) fail("memories never interleaved read data");
   endtask
 
   initial begin
@@ -531,6 +837,7 @@ module tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     store = new();
     memref = new();
+    counts = new();
     remote_expect = new();
     for (int r = 0; r < NumRouters; r++) begin
       incarnation[r] = 16 * r;
@@ -572,6 +879,10 @@ module tb;
       "hot": run_hot_cluster();
       "apb": run_apb();
       "reset": run_reset();
+      "enable": run_enable();
+      "errors": run_errors();
+      "overwrite": run_overwrite();
+      "interleave": run_interleave();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     final_checks();
