@@ -132,8 +132,9 @@ tell which lines time out there, so it takes SLVERR or OKAY for each line. A tim
 but never after a later write of its ID to the same line, and the counters must show every timeout as a
 lifetime drop or a late response.
 
-Results are in the README. The throughput targets, reset of one node alone and the routing modes other
-than minimal are not run yet.
+No scenario of this testbench has run to completion yet, because the build of the four product-size nodes
+has not finished on the shared machine (see the README known issues). The throughput targets, reset of one
+node alone and the routing modes other than minimal are not written yet.
 
 Formal
 ------

@@ -1,5 +1,6 @@
 --hierarchical
 --output-groups 24
+--build-jobs 1
 dv/top/group_level/group.vlt
 -f rtl/cj_dfr.f
 dv/common/cj_link_pkg.sv

@@ -78,12 +78,28 @@ weakness found while testing.
 - The power manager is only partly built. The column buffers and crossbar outputs have clock gates, but the
   input ports, allocators and endpoints do not, and the idle-power run (gate-level activity, report_power at
   the typical corner) has not been made.
-- The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
-  shift under UGAL-L) are not measured. Its first runs found two faults that are still open. CTRL.ENABLE takes
-  effect one cycle before the APB write that sets it completes, so an AW already waiting is accepted before
-  PREADY. With random initial state and a reset asserted from time zero, the read-address assertion of
+- The accepted-throughput targets (75% uniform, 40% group shift under UGAL-L) are not measured, and the group
+  test runs minimal routing only.
+- No scenario of group_level has run to completion, so none of its checks has passed yet. Its build is far
+  over the ten minutes CI aims at. On a machine shared with several other product-size builds, a flat build
+  of the four nodes took 8 minutes in the Verilator front end and then ran out of memory in the C++ compiler
+  (two compile units of 3.4 GB each, 947 MB of generated C++). The test now builds the node once as a
+  hierarchical block (about 115 MB of C++ in 22 compile units plus 64 smaller files), whose front end took
+  10 minutes and whose C++ had not finished after an hour at two jobs. Verilator's hierarchical makefile
+  runs the block's Verilation and compile twice when make runs parallel jobs, so the test's file list sets
+  `--build-jobs 1`.
+- CTRL.ENABLE takes effect one cycle before the APB write that sets it completes, so an AW already waiting is
+  accepted before PREADY. `group_level +scenario=enable` is written to catch this, so it is listed in
+  `dv/expected_fail.txt` although it has not run yet.
+  The other scenarios keep requests off the initiator ports while ENABLE is written.
+- With random initial state and a reset asserted from time zero, the read-address assertion of
   cj_rf_1r1w in an endpoint's ejection buffer fires at the first clock edge, because the wrapper has no reset
   to qualify its assertions.
+- `group_level +scenario=interleave` runs memories that interleave the read data of different IDs and is
+  listed in `dv/expected_fail.txt` (not run yet), for the same reason as `endpoint_level +mem_interleave`
+  below.
+- The group test does not check BELLOW_CONFLICTS, which has no transaction-level reference, nor the sleep
+  counters of the ports inside the node while IDLE_TIME is not 0.
 - make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
   timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
   add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
