@@ -20,6 +20,7 @@ package group_pkg;
   localparam int NumVcs = 6;
 
   int own_group = 3;
+  int group_count = NumGroups;
   longint now;
   int error_count;
   int check_count;
@@ -59,11 +60,11 @@ package group_pkg;
   endfunction
 
   function automatic int far_group(int group, int link);
-    return (group + link + 1) % NumGroups;
+    return (group + link + 1) % group_count;
   endfunction
 
   function automatic int link_toward(int group, int target);
-    return (target - group - 1 + 2 * NumGroups) % NumGroups;
+    return (target - group - 1 + 2 * group_count) % group_count;
   endfunction
 
   // Minimal output port at router (group, router) for a packet to dst
@@ -283,6 +284,22 @@ package group_pkg;
   int path_vc[longint];
   bit remote_hold;
 
+  // Adaptive routing and link power extensions
+  bit route_checked;
+  bit wake_worst;
+  int ack_delay_max = 4;
+  typedef class group_remote;
+
+  virtual class group_transit;
+    pure virtual function bit take(group_remote at, flit_t flits[$]);
+  endclass
+
+  group_transit transit;
+
+  function automatic int wake_delay(int latency);
+    return wake_worst ? latency - 1 : pick(0, latency - 2);
+  endfunction
+
   // VC of every packet along its path, keyed by source, kind and tag
   function automatic void check_path(head_t head, int vc, string where);
     longint key;
@@ -338,13 +355,13 @@ package group_pkg;
         remaining[vc] = int'(head.length);
         hops = (to_global || from_global || int'(head.src.group) != own_group) ? 1 : 0;
         expected_vc = 3 * int'(head.kind[1]) + hops;
-        if (vc != expected_vc)
+        if (vc != expected_vc && !route_checked)
           fail($sformatf("%s: %s kind %0d from %s to %s on VC %0d, expected %0d", name, "head", head.kind,
                          node_name(head.src), node_name(head.dst), vc, expected_vc));
-        else pass_check();
+        else if (!route_checked) pass_check();
         check_path(head, vc, name);
         expected_port = port_at(next_group, next_router, head.dst);
-        if (int'(head.lookahead) != expected_port)
+        if (int'(head.lookahead) != expected_port && !route_checked)
           fail($sformatf("%s: head to %s has lookahead %0d, expected %0d", name, node_name(head.dst),
                          head.lookahead, expected_port));
         if (head.stamp != 0) fail($sformatf("%s: head with stamp %h on the link", name, head.stamp));
@@ -483,7 +500,7 @@ package group_pkg;
           if (!sleep_req[e]) ack_armed[e] = 0;
           else if (!ack_armed[e]) begin
             ack_armed[e] = 1;
-            ack_due[e] = now + pick(1, 4);
+            ack_due[e] = now + pick(1, ack_delay_max);
           end else if (now >= ack_due[e]) begin
             sleep_ack[e] = 1;
             ack_armed[e] = 0;
@@ -491,7 +508,7 @@ package group_pkg;
         end else if (!sleep_req[e]) begin
           if (!wake_armed[e]) begin
             wake_armed[e] = 1;
-            ack_due[e] = now + pick(0, wake_max - 2);
+            ack_due[e] = now + wake_delay(wake_max);
           end
           if (now >= ack_due[e]) begin
             sleep_ack[e] = 0;
@@ -531,6 +548,8 @@ package group_pkg;
     bit wake_armed;
     int out_used[NumVcs];
     int stale_heads;
+    int wake_max;
+    int credit_percent;
 
     // Requests sourced by this group toward one cluster of ours
     int source_left;
@@ -551,8 +570,10 @@ package group_pkg;
       group = far_group(own_group, link);
       router = owner_router(link);
       port = owner_port(link);
-      far_router = owner_router(NumLinks - 1 - link);
+      far_router = owner_router(group_count - 2 - link);
       latency_max = 40;
+      wake_max = 16;
+      credit_percent = 80;
       cap = '{379, 379};
       source_left = 0;
       source_lines = 32;
@@ -715,6 +736,7 @@ package group_pkg;
 
       request = head_t'(flits[0].data);
       if (flits[$].poison) return;
+      if (transit != null && transit.take(this, flits)) return;
       if (request.kind[1]) begin
         take_response(flits);
         return;
@@ -812,7 +834,7 @@ package group_pkg;
         credits_owed.push_back(vc);
       end
       tx_credit = '0;
-      if (credits_owed.size() > 0 && chance(80)) begin
+      if (credits_owed.size() > 0 && chance(credit_percent)) begin
         tx_credit = '{valid: 1'b1, vc: VcWidth'(credits_owed.pop_front())};
         out_used[tx_credit.vc]--;
       end
@@ -846,7 +868,7 @@ package group_pkg;
         if (!sleep_req) ack_armed = 0;
         else if (!ack_armed) begin
           ack_armed = 1;
-          ack_due = now + pick(1, 4);
+          ack_due = now + pick(1, ack_delay_max);
         end else if (now >= ack_due) begin
           sleep_ack = 1;
           ack_armed = 0;
@@ -854,7 +876,7 @@ package group_pkg;
       end else if (!sleep_req) begin
         if (!wake_armed) begin
           wake_armed = 1;
-          ack_due = now + pick(0, 14);
+          ack_due = now + wake_delay(wake_max);
         end
         if (now >= ack_due) begin
           sleep_ack = 0;
@@ -1159,7 +1181,7 @@ package group_pkg;
       case (kind)
         TargetRemote: begin
           int group;
-          group = (fixed_group >= 0) ? fixed_group : (own_group + pick(1, NumGroups - 1)) % NumGroups;
+          group = (fixed_group >= 0) ? fixed_group : (own_group + pick(1, group_count - 1)) % group_count;
           target = make_node(group, pick(0, NumRouters - 1), pick(0, 7));
         end
         TargetLoop: target = make_node(own_group, router, 15);

@@ -2,6 +2,7 @@
 module tb;
   import cj_pkg::*;
   import group_pkg::*;
+  import group_route_pkg::*;
 
   localparam int NumLocalLinks = NumRouters * (NumRouters - 1) / 2;
   localparam int UsedPorts[5] = '{8, 9, 10, 23, 24};
@@ -66,6 +67,8 @@ module tb;
   longint rx_seen[longint];
   int hop_latency[$];
   bit record_hops;
+
+`include "group_route_scenarios.svh"
 
   // The clock starts after the first reset edge, so that every flop sees an asynchronous reset
   initial begin
@@ -154,6 +157,7 @@ module tb;
       else cycles_out_of_reset++;
       if (!rst_n || cycles_out_of_reset <= 2) check_quiet_outputs();
       watch_hops();
+      route_watch();
 
       // Cluster side
       for (int r = 0; r < NumRouters; r++)
@@ -237,7 +241,8 @@ module tb;
       if (far >= router) far++;
       return 32'h2 | (32'(far) << 8);
     end
-    if (port == FirstGlobal || port == FirstGlobal + 1) return 32'h3 | (32'(link_of(router, port)) << 8);
+    if ((port == FirstGlobal || port == FirstGlobal + 1) && link_of(router, port) < group_count - 1)
+      return 32'h3 | (32'(link_of(router, port)) << 8);
     if (port == 31) return 32'h4;
     return 32'h0;
   endfunction
@@ -253,7 +258,7 @@ module tb;
   task automatic configure(bit enable);
     for (int r = 0; r < NumRouters; r++) begin
       void'(apb[r].push(1, 12'h008, 32'(own_group) | (32'(r) << 8), 0));
-      void'(apb[r].push(1, 12'h00C, NumGroups, 0));
+      void'(apb[r].push(1, 12'h00C, group_count, 0));
       void'(apb[r].push(1, 12'h010, NumRouters, 0));
       void'(apb[r].push(1, 12'h014, incarnation[r], 0));
       for (int p = 0; p < 32; p++) void'(apb[r].push(1, 12'h080 + 12'(4 * p), port_cfg(r, p), 0));
@@ -291,7 +296,7 @@ module tb;
       read_expect(r, 12'h100 + 12'(16 * r), localport_word(r), "LOCALPORT");
       read_expect(r, 12'h204, 32'(owner_port(1)) | (32'(owner_router(1)) << 8), "OWNER");
       read_expect(r, 12'h200, 32'(owner_port(0)) | (32'(owner_router(0)) << 8), "OWNER");
-      read_expect(r, 12'h00C, NumGroups, "GROUP_COUNT");
+      read_expect(r, 12'h00C, group_count, "GROUP_COUNT");
       read_expect(r, 12'h010, NumRouters, "ROUTER_COUNT");
       read_expect(r, 12'h080 + 12'(4 * 9), port_cfg(r, 9), "PORT_CFG");
       read_expect(r, 12'h100, localport_word(0), "LOCALPORT");
@@ -529,6 +534,7 @@ module tb;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "local";
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 100;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    route_setup();
     store = new();
     memref = new();
     remote_expect = new();
@@ -559,6 +565,7 @@ module tb;
       end
     end
     for (int j = 0; j < NumLinks; j++) remote[j] = new(j);
+    route_attach();
 
     running = 1;
     reset_group(5);
@@ -572,7 +579,7 @@ module tb;
       "hot": run_hot_cluster();
       "apb": run_apb();
       "reset": run_reset();
-      default: fail($sformatf("unknown scenario %s", scenario));
+      default: run_route_scenario(scenario);
     endcase
     final_checks();
 

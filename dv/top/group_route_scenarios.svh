@@ -1,0 +1,519 @@
+// Routing, throughput and link power scenarios of the group test, included in tb
+
+  route_checker route_check;
+  route_transit route_traffic;
+  bit route_on;
+
+  // Ejected flits of the tested group, in half flits
+  bit meter_on;
+  longint meter_half_flits;
+
+  // Last credit spent as the port falls asleep
+  longint last_credit_time[NumRouters][32];
+  int last_credit_hits;
+  int credits_while_asleep;
+
+  function automatic void route_setup();
+    int groups;
+    if ($value$plusargs("groups=%d", groups)) begin
+      group_count = groups;
+      own_group = groups - 1;
+    end
+    route_check = new();
+    route_traffic = new();
+    route_traffic.rules = route_check;
+    route_on = 0;
+    meter_on = 0;
+    foreach (last_credit_time[r, p]) last_credit_time[r][p] = -1000;
+  endfunction
+
+  function automatic void route_attach();
+    foreach (remote[j]) route_traffic.remotes.push_back(remote[j]);
+    transit = route_traffic;
+  endfunction
+
+  // Pins of the four routers at this edge
+  function automatic void route_watch();
+    route_traffic.step();
+    if (!route_on) return;
+    if (!rst_n) begin
+      route_check.reset();
+      route_traffic.reset();
+      return;
+    end
+
+    for (int r = 0; r < NumRouters; r++)
+    foreach (PowerPorts[i]) begin
+      int p;
+      p = PowerPorts[i];
+      if (sleep_req[r][p] && !route_check.power[r][p].request && now - last_credit_time[r][p] <= 3)
+        last_credit_hits++;
+      if (tx_credit[r][p].valid && sleep_ack[r][p]) credits_while_asleep++;
+      route_check.step_power(r, p, sleep_req[r][p], sleep_ack[r][p]);
+    end
+
+    for (int r = 0; r < NumRouters; r++)
+    foreach (PowerPorts[i]) begin
+      int p;
+      p = PowerPorts[i];
+      if (rx_flit[r][p].valid && rx_flit[r][p].head && link_up[r][p])
+        route_check.enter(r, p, int'(rx_flit[r][p].vc), head_t'(rx_flit[r][p].data));
+      if (tx_flit[r][p].valid && tx_flit[r][p].head)
+        route_check.leave(r, p, int'(tx_flit[r][p].vc), head_t'(tx_flit[r][p].data));
+    end
+
+    // A local link flit that leaves its VC without a credit
+    foreach (link[l])
+    for (int e = 0; e < 2; e++) begin
+      int r, p, vc;
+      int occupancy[cj_link_pkg::MaxVcs];
+      r = link[l].router[e];
+      p = link[l].port[e];
+      if (!tx_flit[r][p].valid) continue;
+      vc = int'(tx_flit[r][p].vc);
+      for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? link[l].used[e][v] : 0;
+      occupancy[vc]++;
+      if (!cj_link_pkg::credit_allows(occupancy, NumVcs, LocalDepth, link[l].cap, vc)) last_credit_time[r][p] = now;
+    end
+
+    if (meter_on)
+      for (int r = 0; r < NumRouters; r++)
+      for (int t = 0; t < TermsUsed; t++) begin
+        if (mem_req[r][t].ar_valid && mem_resp[r][t].ar_ready) meter_half_flits += 2;
+        if (mem_req[r][t].aw_valid && mem_resp[r][t].aw_ready) meter_half_flits += 2 * (2 + int'(mem_req[r][t].aw.len));
+        if (cl_resp[r][t].r_valid && cl_req[r][t].r_ready) meter_half_flits += 3;
+        if (cl_resp[r][t].b_valid && cl_req[r][t].b_ready) meter_half_flits += 2;
+      end
+  endfunction
+
+  // Register access on every router
+  task automatic write_all(logic [11:0] addr, logic [31:0] data);
+    for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, addr, data, 0));
+    wait_apb();
+  endtask
+
+  task automatic read_reg(int r, logic [11:0] addr, output logic [31:0] data);
+    group_apb_op op;
+    op = apb[r].push(0, addr, 0, 0);
+    wait_apb();
+    data = op.read_data;
+  endtask
+
+  task automatic set_mode(int mode);
+    write_all(12'h018, 32'(mode) | (32'(mode) << 2));
+    route_check.mode = '{mode, mode};
+  endtask
+
+  function automatic string mode_name(int mode);
+    case (mode)
+      0: return "minimal";
+      1: return "Valiant";
+      2: return "UGAL-L";
+      default: return "progressive";
+    endcase
+  endfunction
+
+  function automatic bit draw(real rate);
+    return real'($urandom % 1000000) < rate * 1000000.0;
+  endfunction
+
+  function automatic node_id_t random_cluster();
+    return make_node(own_group, pick(0, NumRouters - 1), pick(0, TermsUsed - 1));
+  endfunction
+
+  function automatic void stream_masters(int weight[5], int group);
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].weight = weight;
+      master[r][t].fixed_group = group;
+      master[r][t].full_lines = 1;
+      master[r][t].max_len = 1;
+      master[r][t].num_ids = 16;
+      master[r][t].max_outstanding = 1 << 20;
+      master[r][t].valid_percent = 100;
+      master[r][t].ready_percent = 100;
+      master[r][t].error_percent = 0;
+      master[r][t].write_percent = 50;
+      master[r][t].bursts_left = 0;
+    end
+    foreach (memory[r, t]) memory[r][t].ready_percent = 100;
+  endfunction
+
+  // Bursts not yet presented on AW or AR are dropped at the end of a window
+  function automatic void trim_masters();
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].bursts_left = 0;
+      while (master[r][t].aw_pending.size() > 1) void'(master[r][t].aw_pending.pop_back());
+      while (master[r][t].ar_pending.size() > 1) void'(master[r][t].ar_pending.pop_back());
+    end
+  endfunction
+
+  task automatic wait_route_traffic();
+    while (!traffic_idle() || !route_traffic.idle()) @(posedge clk);
+  endtask
+
+  // Uniform random or group shift at a given offered load, accepted flits counted at the AXI ports
+  task automatic run_throughput(bit shift, int mode, output real accepted, output real offered);
+    int load, warmup, window, spread;
+    real lines, remote_lines, transit_rate;
+    if (!$value$plusargs("load=%d", load)) load = 100;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 1500;
+    if (!$value$plusargs("window=%d", window)) window = 3000;
+    if (!$value$plusargs("spread=%d", spread)) spread = shift ? ((mode == 0) ? 0 : 87) : ((mode == 1) ? 100 : 0);
+    set_mode(mode);
+    route_traffic.spread_percent = spread;
+
+    // Flits bound for one terminal per cycle: a line costs 2 flits each way on average
+    offered = real'(load) / 100.0;
+    if (shift) begin
+      lines = offered / 2.0;
+      remote_lines = 0.0;
+      transit_rate = 2.0 * 8.0 * lines * real'(spread) / 100.0 / 7.0;
+      stream_masters('{0, 1, 0, 0, 0}, (own_group + 1) % group_count);
+    end else begin
+      lines = offered / 4.0;
+      remote_lines = 8.0 * lines * 8.0 / 9.0;
+      transit_rate = 2.0 * remote_lines * real'(spread) / 100.0;
+      stream_masters('{1, 8, 0, 0, 0}, -1);
+    end
+
+    meter_half_flits = 0;
+    for (int cycle_index = 0; cycle_index < warmup + window; cycle_index++) begin
+      @(negedge clk);
+      if (cycle_index == warmup) begin
+        meter_half_flits = 0;
+        meter_on = 1;
+      end
+      for (int r = 0; r < NumRouters; r++)
+      for (int t = 0; t < TermsUsed; t++) if (draw(lines)) master[r][t].bursts_left++;
+      foreach (remote[j]) begin
+        int source, target;
+        if (remote[j].link >= group_count - 1) continue;
+        source = remote[j].group;
+        if (draw(remote_lines)) begin
+          int middle;
+          middle = (chance(spread) ? route_traffic.random_middle(source, own_group) : -1);
+          void'(route_traffic.request(source, random_cluster(), middle));
+        end
+        if (draw(transit_rate)) begin
+          if (shift) target = (source + 1) % group_count;
+          else if (group_count >= 4) do target = pick(0, group_count - 1); while (target == source || target == own_group);
+          else target = own_group;
+          if (target != own_group) route_traffic.through_us(source, target);
+        end
+      end
+    end
+    meter_on = 0;
+    accepted = real'(meter_half_flits) / 2.0 / real'(NumMasters * window);
+    trim_masters();
+    wait_route_traffic();
+  endtask
+
+  task automatic report_decisions();
+    logic [31:0] value;
+    for (int r = 0; r < NumRouters; r++) begin
+      read_reg(r, 12'h400, value);
+      $display("router %0d: %0d source decisions seen, %0d nonminimal, NONMINIMAL reads %0d", r,
+               route_check.decisions[r], route_check.nonminimal[r], value);
+      if (int'(value) != route_check.nonminimal[r])
+        fail($sformatf("router %0d: NONMINIMAL reads %0d, %0d nonminimal decisions seen on the links", r, value,
+                       route_check.nonminimal[r]));
+      else pass_check();
+      read_reg(r, 12'h404, value);
+      if (int'(value) != route_check.diverted[r])
+        fail($sformatf("router %0d: PROGRESSIVE reads %0d, %0d diversions seen on the links", r, value,
+                       route_check.diverted[r]));
+      else pass_check();
+    end
+  endtask
+
+  task automatic run_uniform_or_shift(bit shift);
+    int mode;
+    real accepted, offered;
+    if (!$value$plusargs("mode=%d", mode)) mode = 0;
+    run_throughput(shift, mode, accepted, offered);
+    $display("%s %s: offered %0.3f, accepted %0.3f flits per terminal per cycle", shift ? "group shift" : "uniform",
+             mode_name(mode), offered, accepted);
+    if (!shift && accepted < 0.75)
+      fail($sformatf("uniform %s: accepted throughput %0.3f, specified at least 0.75", mode_name(mode), accepted));
+    else if (shift && mode == 2 && accepted < 0.40)
+      fail($sformatf("group shift UGAL-L: accepted throughput %0.3f, specified at least 0.40", accepted));
+    else if (shift && mode == 0 && accepted > 0.125 * 1.02)
+      fail($sformatf("group shift minimal: accepted throughput %0.3f above its 0.125 bound", accepted));
+    else pass_check();
+    report_decisions();
+  endtask
+
+  // Three groups leave exactly one intermediate, two groups none
+  task automatic run_groups();
+    int mode;
+    if (!$value$plusargs("mode=%d", mode)) mode = 1;
+    set_mode(mode);
+    stream_masters('{1, 4, 0, 0, 0}, -1);
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) master[r][t].bursts_left = bursts;
+    for (int i = 0; i < bursts; i++) begin
+      repeat (4) @(negedge clk);
+      foreach (remote[j]) begin
+        int middle;
+        if (remote[j].link >= group_count - 1) continue;
+        middle = (mode == 1) ? route_traffic.random_middle(remote[j].group, own_group) : -1;
+        void'(route_traffic.request(remote[j].group, random_cluster(), middle));
+      end
+    end
+    wait_route_traffic();
+    $display("%0d groups, %s: %0d packets forwarded by remote intermediates, %0d heads arrived on a second global hop",
+             group_count, mode_name(mode), route_traffic.forwarded, route_check.arrivals_second_hop);
+    report_decisions();
+    if (mode == 1 && group_count >= 3 && route_traffic.forwarded == 0)
+      fail("Valiant with an eligible intermediate forwarded nothing through a remote group");
+    for (int r = 0; r < NumRouters; r++)
+    if (mode == 1 && group_count >= 3 && route_check.decisions[r] > 0 && route_check.nonminimal[r] == 0)
+      fail($sformatf("router %0d: no nonminimal decision in Valiant mode with three groups", r));
+    for (int r = 0; r < NumRouters; r++)
+    if (group_count < 3 && route_check.nonminimal[r] != 0) fail("nonminimal decision with no eligible intermediate");
+  endtask
+
+  // Progressive re-route at router 1, whose port 24 sleeps while port 23 backs up
+  task automatic run_progressive();
+    int minimal_link, spare_link, destination;
+    int wakes_before, diverted_a, diverted_b;
+    logic [31:0] value;
+    minimal_link = link_of(1, 23);
+    spare_link = link_of(1, 24);
+    destination = far_group(own_group, minimal_link);
+    set_mode(3);
+    write_all(12'h024, 20);
+    write_all(12'h01C, 0);
+    stream_masters('{0, 1, 0, 0, 0}, destination);
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].valid_percent = 60;
+      master[r][t].max_outstanding = 24;
+    end
+
+    for (int phase = 0; phase < 2; phase++) begin
+      write_all(12'h020, (phase == 0) ? 1023 : 0);
+      repeat (200) @(negedge clk);
+      if (!route_check.power[1][24].acknowledge) fail("router 1 port 24 is not asleep before the phase starts");
+      wakes_before = route_check.power[1][24].wakes;
+      route_check.clear_counts();
+      remote[minimal_link].credit_percent = 0;
+      for (int t = 0; t < TermsUsed; t++) master[0][t].bursts_left = bursts;
+      repeat (1500) @(negedge clk);
+      remote[minimal_link].credit_percent = 80;
+      wait_route_traffic();
+      $display("progressive, penalty %0d: router 1 kept %0d and diverted %0d marked packets, port 24 woke %0d times",
+               (phase == 0) ? 1023 : 0, route_check.kept[1], route_check.diverted[1],
+               route_check.power[1][24].wakes - wakes_before);
+      if (phase == 0) begin
+        diverted_a = route_check.diverted[1];
+        if (diverted_a != 0) fail($sformatf("penalty 1023: %0d packets diverted onto the sleeping port", diverted_a));
+        if (route_check.power[1][24].wakes != wakes_before) fail("penalty 1023: the sleeping port was woken");
+        if (route_check.kept[1] == 0) fail("penalty 1023: no marked packet re-evaluated at router 1");
+      end else begin
+        diverted_b = route_check.diverted[1];
+        if (diverted_b == 0) fail("penalty 0: no packet diverted onto the idle global port");
+        if (diverted_b != 0 && route_check.power[1][24].wakes == wakes_before)
+          fail("penalty 0: diverted packets left without a wake of port 24");
+      end
+      read_reg(1, 12'h404, value);
+      $display("router 1: PROGRESSIVE reads %0d", value);
+    end
+  endtask
+
+  // Light UGAL-L traffic wakes fewer links with a high penalty
+  task automatic run_light();
+    int wakes[2];
+    set_mode(2);
+    write_all(12'h024, 30);
+    stream_masters('{1, 8, 0, 0, 0}, -1);
+    for (int phase = 0; phase < 2; phase++) begin
+      int start_wakes;
+      write_all(12'h020, (phase == 0) ? 0 : 1023);
+      repeat (300) @(negedge clk);
+      start_wakes = route_check.total_wakes();
+      for (int cycle_index = 0; cycle_index < 8000; cycle_index++) begin
+        @(negedge clk);
+        for (int r = 0; r < NumRouters; r++)
+        for (int t = 0; t < TermsUsed; t++) if (draw(0.004)) master[r][t].bursts_left++;
+      end
+      trim_masters();
+      wait_route_traffic();
+      wakes[phase] = route_check.total_wakes() - start_wakes;
+      $display("light UGAL-L, penalty %0d: %0d link wakes", (phase == 0) ? 0 : 1023, wakes[phase]);
+    end
+    if (wakes[1] >= wakes[0]) fail($sformatf("penalty 1023 woke %0d links, penalty 0 woke %0d", wakes[1], wakes[0]));
+    else pass_check();
+  endtask
+
+  // One marked packet re-evaluated at router 1
+  task automatic run_zero_load();
+    int destination;
+    destination = far_group(own_group, link_of(1, 23));
+    set_mode(3);
+    stream_masters('{0, 1, 0, 0, 0}, destination);
+    master[0][0].write_percent = 0;
+    route_check.record_hops = 1;
+    for (int i = 0; i < 4; i++) begin
+      master[0][0].bursts_left = 1;
+      wait_route_traffic();
+      repeat (100) @(negedge clk);
+    end
+    route_check.record_hops = 0;
+    foreach (route_check.hop_latency[i]) begin
+      $display("zero-load progressive hop at router %0d: %0d cycles (%s)", route_check.hop_router[i],
+               route_check.hop_latency[i], route_check.hop_diverted[i] ? "diverted" : "kept minimal");
+      if (route_check.hop_latency[i] != 9)
+        fail($sformatf("progressive hop took %0d cycles, specified 9", route_check.hop_latency[i]));
+      else pass_check();
+    end
+    if (route_check.hop_latency.size() != 4)
+      fail($sformatf("%0d progressive re-evaluations seen, expected 4", route_check.hop_latency.size()));
+  endtask
+
+  // SLEEP_CYCLES and WAKES of every link port against the pins
+  task automatic check_power_counters();
+    for (int r = 0; r < NumRouters; r++)
+    foreach (PowerPorts[i]) begin
+      int p;
+      longint sleep_before, sleep_after;
+      int wakes_before, wakes_after;
+      logic [31:0] sleep_count, wake_count;
+      p = PowerPorts[i];
+      sleep_before = route_check.power[r][p].sleep_cycles;
+      wakes_before = route_check.power[r][p].wakes;
+      read_reg(r, 12'h608 + 12'(16 * p), sleep_count);
+      read_reg(r, 12'h60C + 12'(16 * p), wake_count);
+      sleep_after = route_check.power[r][p].sleep_cycles;
+      wakes_after = route_check.power[r][p].wakes;
+      if (longint'(sleep_count) < sleep_before || longint'(sleep_count) > sleep_after)
+        fail($sformatf("router %0d port %0d: SLEEP_CYCLES reads %0d, pins show %0d", r, p, sleep_count, sleep_before));
+      else pass_check();
+      if (int'(wake_count) < wakes_before || int'(wake_count) > wakes_after)
+        fail($sformatf("router %0d port %0d: WAKES reads %0d, pins show %0d (%0d cancelled sleeps)", r, p, wake_count,
+                       wakes_before, route_check.power[r][p].cancels));
+      else pass_check();
+    end
+  endtask
+
+  function automatic int power_total(int what);
+    int total;
+    total = 0;
+    for (int r = 0; r < NumRouters; r++)
+    foreach (PowerPorts[i]) begin
+      route_power_port port;
+      port = route_check.power[r][PowerPorts[i]];
+      total += (what == 0) ? port.wakes : (what == 1) ? port.cancels : port.sleeps;
+    end
+    return total;
+  endfunction
+
+  // Sparse traffic that finds its output ports asleep
+  task automatic sparse_traffic(int cycles, int gap);
+    for (int cycle_index = 0; cycle_index < cycles; cycle_index++) begin
+      @(negedge clk);
+      if (pick(1, gap) == 1) begin
+        int j;
+        j = pick(0, group_count - 2);
+        if (chance(50)) void'(route_traffic.request(remote[j].group, random_cluster(), -1));
+        else begin
+          int target;
+          target = remote[pick(0, group_count - 2)].group;
+          if (target != remote[j].group) route_traffic.through_us(remote[j].group, target);
+        end
+      end
+      if (pick(1, 4 * gap) == 1) master[pick(0, NumRouters - 1)][pick(0, TermsUsed - 1)].bursts_left++;
+    end
+    trim_masters();
+    wait_route_traffic();
+  endtask
+
+  // Wake bound over several wake latencies and cable delays
+  task automatic run_wake();
+    int latencies[4] = '{4, 16, 40, 100};
+    int cables[4] = '{1, 40, 200, 5};
+    wake_worst = 1;
+    route_check.check_wake_bound = 1;
+    stream_masters('{1, 2, 0, 0, 0}, -1);
+    write_all(12'h024, 6);
+    for (int c = 0; c < 4; c++) begin
+      foreach (link[l]) begin
+        link[l].cable_delay = cables[c];
+        link[l].credit_delay = cables[c];
+        link[l].wake_max = latencies[c];
+      end
+      foreach (remote[j]) remote[j].wake_max = latencies[c];
+      write_all(12'h028, latencies[c]);
+      route_check.wake_latency = latencies[c];
+      route_check.wake_hops = 0;
+      route_check.wake_worst = 0;
+      route_check.wake_excess_worst = 0;
+      sparse_traffic(6000, 60);
+      $display("wake latency %0d, cable %0d: %0d heads found their port asleep, worst %0d cycles (latency + %0d)",
+               latencies[c], cables[c], route_check.wake_hops, route_check.wake_worst,
+               route_check.wake_excess_worst);
+      if (route_check.wake_hops == 0) fail($sformatf("wake latency %0d: no head met a sleeping port", latencies[c]));
+    end
+    check_power_counters();
+  endtask
+
+  // Tiny class caps on local links, so the last credit is often spent as the idle timer expires
+  task automatic run_last_credit();
+    set_enable(0);
+    write_all(12'h034, 32'h0002_0002);
+    foreach (link[l]) begin
+      link[l].cap = '{2, 2};
+      link[l].credit_delay = 40;
+    end
+    set_enable(1);
+    write_all(12'h024, 1);
+    stream_masters('{1, 0, 0, 0, 0}, -1);
+    last_credit_hits = 0;
+    credits_while_asleep = 0;
+    for (int round = 0; round < bursts; round++) begin
+      int r, t;
+      r = pick(0, NumRouters - 1);
+      t = pick(0, TermsUsed - 1);
+      master[r][t].bursts_left += pick(1, 4);
+      repeat (pick(20, 120)) @(negedge clk);
+      if (round % 10 == 9) write_all(12'h024, pick(1, 3));
+    end
+    wait_route_traffic();
+    $display("last credit: %0d sleep requests within 3 cycles of a flit that spent its VC's last credit, %0d credits returned while asleep, %0d wakes",
+             last_credit_hits, credits_while_asleep, power_total(0));
+    if (last_credit_hits == 0) fail("no sleep request rose as the last credit was spent");
+    if (credits_while_asleep == 0) fail("no credit came back while a port slept");
+    check_power_counters();
+  endtask
+
+  // Sleep request falling before acknowledge
+  task automatic run_cancel();
+    ack_delay_max = 40;
+    write_all(12'h024, 3);
+    stream_masters('{1, 2, 0, 0, 0}, -1);
+    sparse_traffic(20000, 25);
+    $display("cancelled sleeps: %0d cancelled, %0d wakes, %0d sleeps", power_total(1), power_total(0), power_total(2));
+    if (power_total(1) == 0) fail("no sleep request fell before its acknowledge");
+    check_power_counters();
+  endtask
+
+  task automatic run_route_scenario(string name);
+    route_on = 1;
+    route_checked = 1;
+    case (name)
+      "uniform": run_uniform_or_shift(0);
+      "shift": run_uniform_or_shift(1);
+      "groups": run_groups();
+      "progressive": run_progressive();
+      "light": run_light();
+      "zeroload": run_zero_load();
+      "wake": run_wake();
+      "lastcredit": run_last_credit();
+      "cancel": run_cancel();
+      default: fail($sformatf("unknown scenario %s", name));
+    endcase
+    $display("routing checker: %0d heads, %0d transit packets sent through the group, %0d seen out",
+             route_check.heads, route_traffic.transit_sent, route_traffic.transit_seen);
+  endtask
