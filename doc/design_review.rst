@@ -108,7 +108,8 @@ covers it yet.
        source router 10 to 11 cycles.
      - Allocation is two registered stages. The endpoint makes the source route and UGAL decision before
        injection. A hop is 8 cycles, 9 with a progressive re-evaluation.
-     - router_level (zero-load latency). The timing run at the slow corner has not been made.
+     - router_level (zero-load latency), group_level (zeroload scenario, the re-evaluated hop). The timing run
+       at the slow corner has not been made.
    * - D13
      - medium
      - A VC blocked behind a waking output fills one bank while another VC streams through the other, so the
@@ -117,7 +118,8 @@ covers it yet.
      - Each VC's flits alternate banks, the bellow shifts a conflicting write by one cycle and the allocator
        avoids the bank the bellow needs. Sleep request may fall at any time and the wake bound runs from that
        fall.
-     - bellow_mem, input_port (bank stress), router_level (wake bound)
+     - bellow_mem, input_port (bank stress), router_level (wake bound), group_level (wake scenario, heads
+       meeting every phase of the handshake at four wake latencies and cable delays)
    * - R1
      - high
      - A node is reset while a remote target still holds one of its requests. After the reset a new request

@@ -68,6 +68,99 @@ transaction-level reference model decides every AXI response. It measures at lea
 for uniform random traffic and at least 40% for group shift under UGAL-L. It also runs reset under traffic
 with long cables, reset of one node alone, and an access in the first cycle after each reset ends.
 
+Routing and link power in the group test
+----------------------------------------
+
+The same group_level binary runs the routing and power scenarios below, chosen with ``+scenario``. In them
+a routing checker watches the receive and transmit pins of every local and global port of the four routers
+and checks each head against the rules of the specification:
+
+* the VC of a head is 3 x class plus the global links it has crossed, so it never decreases and never
+  passes 3 x class + 2,
+* a head leaves a router on the lookahead it arrived with, except where a progressive re-evaluation may
+  divert it to a global port whose far group is neither its source nor its destination group,
+* the lookahead on every link is the route computation's answer at the router behind the link,
+* the first link of a packet shows a source decision that its class's ``MODE`` allows, with nonminimal,
+  intermediate and progressive as the specification's table gives them,
+* an intermediate group is never the source or the destination group, and nonminimal is 0 on the link into
+  the intermediate group,
+* a packet takes at most one local hop on each VC,
+* ``NONMINIMAL`` and ``PROGRESSIVE`` of each router equal the decisions and diversions seen on the links.
+
+The routing checker only watches. The group test's reference model still decides every AXI response, and
+the remote groups still check every request and response they see.
+
+The remote groups forward Valiant transit. A head that reaches remote group I with I as its intermediate
+is checked (VC 3 x class + 1), raised one VC and delivered to the model of its destination group, which
+answers it like any other request. They also make traffic of their own, marked by an incarnation value that
+our nodes never use. They send requests to our clusters, minimally or through another remote group (those
+arrive on VC 3 x class + 2), answer our requests through a random intermediate when asked to, and send
+packets from one remote group to another through our group, which must leave on the link toward the
+destination group on the next VC. Requests from remote groups use their own lines of our memories and are
+checked against a shadow copy.
+
+Accepted throughput
+~~~~~~~~~~~~~~~~~~~
+
+Each cluster of our group issues one-line reads and writes (two 32-byte beats, half reads and half writes)
+at random cycles into an unbounded queue in front of its initiator port, at λ lines per cycle. A line costs
+two flits on average in each direction, because a read is a one-flit request and a three-flit response and a
+write the reverse. Under uniform traffic each cluster sends to one of the 72 clusters of the nine groups at
+random, and every remote group sends requests to our clusters at the rate uniform traffic gives it (8/9 x 8λ
+lines per cycle). Under group shift our clusters send only to group g + 1 and no remote group sends requests
+to us, so each direction of our terminal links carries one flow.
+
+The offered load is the number of flits bound for our eight terminals per terminal per cycle, 4λ under
+uniform traffic and 2λ under group shift. The scenarios offer 1.0. The accepted throughput is the number of
+flits delivered to our eight terminals per terminal per cycle over a window of 3,000 cycles that starts
+after 1,500 cycles of warm-up. Deliveries are counted at the AXI ports of the tested group: one flit for each
+AR and 1 + beats for each AW on a memory port, 1.5 flits for each R beat and one for each B on an initiator
+port. After the window the queued bursts that have not been presented are dropped and the rest drain with
+full checking.
+
+The targets are those of the specification: at least 0.75 under uniform traffic in every mode and at least
+0.40 under group shift with UGAL-L. Group shift with minimal routing is run beside it and must stay at or
+below 0.125, because every response then crosses the one link from group g + 1. In the shift scenario with
+adaptive routing, and in the uniform scenario with Valiant routing, the remote groups send 87% and 100% of
+their traffic through a random intermediate (``+spread``), which also puts their Valiant transit on our links.
+
+Scenarios
+~~~~~~~~~
+
+=====================================  ============================================================================
+Run                                    Checks
+=====================================  ============================================================================
+``uniform +mode=0`` to ``+mode=3``     accepted throughput of uniform traffic in each mode, at least 0.75
+``shift +mode=2``, ``shift +mode=0``   group shift under UGAL-L (at least 0.40) and minimal (at most 0.125)
+``groups +groups=3``                   three groups, one eligible intermediate. In Valiant mode every packet
+                                       between groups goes through it, the remote intermediate forwards it,
+                                       and ``NONMINIMAL`` counts every decision
+``groups +groups=2``                   two groups, no intermediate. Every mode routes minimally and
+                                       ``NONMINIMAL`` stays 0
+``progressive``                        progressive mode at router 1, whose global port 24 sleeps while port 23
+                                       backs up behind held credits. With ``SLEEP_PENALTY`` 1023 no head is
+                                       diverted and port 24 stays asleep. With 0 heads are diverted to it, wake
+                                       it and ``PROGRESSIVE`` counts them
+``light``                              light UGAL-L traffic wakes fewer links with ``SLEEP_PENALTY`` 1023 than
+                                       with 0
+``zeroload``                           a single marked head re-evaluated at router 1 leaves in cycle 9
+``wake``                               ``WAKE_LATENCY`` of 4, 16, 40 and 100 with cable delays of 1, 40, 200 and
+                                       5 cycles. The link models take exactly the wake latency, and every head
+                                       that meets its output in any phase of the handshake leaves by cycle
+                                       7 + ``WAKE_LATENCY`` (8 + for a re-evaluated head)
+``lastcredit``                         class caps of 2 on local links, 40-cycle credit lane and idle times of
+                                       1 to 3, so a flit spends its VC's last credit as the sleep request
+                                       rises. Credits return while the port sleeps and every packet arrives
+``cancel``                             acknowledge delays up to 40 cycles, so sleep requests fall before their
+                                       acknowledge. A cancelled sleep is not counted as a wake
+=====================================  ============================================================================
+
+In the power scenarios a monitor on the pins of every link port checks the handshake from both sides (the
+port raises its request again only after both are low, the link model raises acknowledge only on a request
+and lowers it within ``WAKE_LATENCY`` of a wake) and counts sleep cycles, wakes and cancelled sleeps. At
+the end ``SLEEP_CYCLES`` and ``WAKES`` of every link port are read over APB and must lie between the
+monitor's counts before and after the read.
+
 Formal
 ------
 

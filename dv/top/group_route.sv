@@ -278,11 +278,18 @@ package group_route_pkg;
       end
       chose_nonminimal = head.route.nonminimal || port != minimal_port;
       decisions[router]++;
+      if (head.route.progressive && is_global(port))
+        fail($sformatf("%s: mark left on a global port: %s", where, describe(head)));
       if (chose_nonminimal) begin
         head_t routed;
+        int group, next;
         nonminimal[router]++;
         routed = head;
         routed.route.nonminimal = 1;
+        far_end(router, port, group, next);
+        if (head.route.nonminimal != (group != int'(head.route.intermediate)))
+          fail($sformatf("%s: nonminimal %0b toward group %0d: %s", where, head.route.nonminimal, group,
+                         describe(head)));
         if (!eligible || !intermediate_ok(head))
           fail($sformatf("%s: nonminimal source decision with intermediate %0d: %s", where, head.route.intermediate,
                          describe(head)));
@@ -296,6 +303,9 @@ package group_route_pkg;
         if (class_mode == ModeValiant && eligible)
           fail($sformatf("%s: minimal decision in Valiant mode: %s", where, describe(head)));
         else pass_check();
+        if (head.route.intermediate != 0)
+          fail($sformatf("%s: minimal decision with intermediate %0d: %s", where, head.route.intermediate,
+                         describe(head)));
         if (head.route.progressive && (class_mode != ModeProgressive || !eligible))
           fail($sformatf("%s: marked progressive in mode %0d: %s", where, class_mode, describe(head)));
         if (!head.route.progressive && class_mode == ModeProgressive && eligible && !is_global(port))
@@ -338,7 +348,8 @@ package group_route_pkg;
           end else if (is_global(port)) begin
             far = far_group(own_group, link_of(router, port));
             diverted[router]++;
-            if (far == int'(head.src.group) || far == int'(head.dst.group) || int'(head.route.intermediate) != far)
+            if (far == int'(head.src.group) || far == int'(head.dst.group) || int'(head.route.intermediate) != far ||
+                head.route.nonminimal)
               fail($sformatf("%s: progressive diversion to group %0d: %s", where, far, describe(head)));
             else pass_check();
           end else fail($sformatf("%s: progressive packet left on local port %0d, lookahead %0d: %s", where, port,
@@ -351,12 +362,14 @@ package group_route_pkg;
         end else if (port != path.lookahead)
           fail($sformatf("%s: left on port %0d against lookahead %0d: %s", where, port, path.lookahead, describe(head)));
         else pass_check();
+        if (head.route.progressive) fail($sformatf("%s: mark not cleared by a transit router: %s", where, describe(head)));
 
         // Wake bound from the receive pins
         if (path.wake_phase[port] != 0) begin
           int latency, bound;
           latency = int'(now - path.enter_time) + 1;
           bound = (7 + wake_latency > 8) ? 7 + wake_latency : 8;
+          if (path.entered_local && path.marked) bound++;
           wake_hops++;
           if (latency > wake_worst) wake_worst = latency;
           if (latency - wake_latency > wake_excess_worst) wake_excess_worst = latency - wake_latency;
@@ -377,6 +390,9 @@ package group_route_pkg;
 
       far_end(router, port, group, next);
       check_lookahead(where, group, next, head);
+      if (group == int'(head.route.intermediate) && head.route.nonminimal && group != own_group)
+        fail($sformatf("%s: nonminimal still set on the way into intermediate group %0d: %s", where, group,
+                       describe(head)));
       if (is_global(port)) begin
         if (int'(head.dst.group) != group && int'(head.route.intermediate) != group)
           fail($sformatf("%s: sent to group %0d, neither its destination nor its intermediate: %s", where, group,
