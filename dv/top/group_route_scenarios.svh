@@ -344,7 +344,9 @@
       wakes[phase] = route_check.total_wakes() - start_wakes;
       $display("light UGAL-L, penalty %0d: %0d link wakes", (phase == 0) ? 0 : 1023, wakes[phase]);
     end
-    if (wakes[1] >= wakes[0]) fail($sformatf("penalty 1023 woke %0d links, penalty 0 woke %0d", wakes[1], wakes[0]));
+    // The two phases draw different random traffic, so a real saving must clear a margin of a quarter
+    if (4 * wakes[1] >= 3 * wakes[0])
+      fail($sformatf("penalty 1023 woke %0d links, penalty 0 woke %0d, not a quarter fewer", wakes[1], wakes[0]));
     else pass_check();
   endtask
 

@@ -31,7 +31,7 @@ module tb;
   logic [30:8] link_ready[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
-    cj_dfr u_node (
+    group_node u_node (
         .clk_i           (clk),
         .rst_ni          (rst_n),
         .apb_req_i       (apb_req[r]),

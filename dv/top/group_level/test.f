@@ -1,7 +1,11 @@
+--hierarchical
+--output-groups 24
+dv/top/group_level/group.vlt
 -f rtl/cj_dfr.f
 +incdir+dv/top
 dv/common/cj_link_pkg.sv
 dv/endpoint/ep_ref_pkg.sv
+dv/top/group_node.sv
 dv/top/group_pkg.sv
 dv/top/group_route.sv
 dv/top/group_level/tb.sv

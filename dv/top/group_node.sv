@@ -1,0 +1,43 @@
+// One product-size node, which Verilator builds once as a hierarchical block and links four times. The
+// block is this wrapper rather than cj_dfr because Verilator's hierarchical mode fails on type parameters.
+module group_node (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  cj_pkg::apb_req_t           apb_req_i,
+    output cj_pkg::apb_resp_t          apb_resp_o,
+    output logic                       irq_o,
+    input  cj_pkg::axi_req_t           cl_req_i        [8],
+    output cj_pkg::axi_resp_t          cl_resp_o       [8],
+    output cj_pkg::axi_req_t           mem_req_o       [8],
+    input  cj_pkg::axi_resp_t          mem_resp_i      [8],
+    input  cj_pkg::flit_t       [30:8] link_rx_flit_i,
+    output cj_pkg::credit_t     [30:8] link_rx_credit_o,
+    output cj_pkg::flit_t       [30:8] link_tx_flit_o,
+    input  cj_pkg::credit_t     [30:8] link_tx_credit_i,
+    output logic                [30:8] link_sleep_req_o,
+    input  logic                [30:8] link_sleep_ack_i,
+    input  logic                [30:8] link_up_i,
+    output logic                [30:8] link_ready_o
+);
+
+  cj_dfr u_dfr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_req_i       (apb_req_i),
+      .apb_resp_o      (apb_resp_o),
+      .irq_o           (irq_o),
+      .cl_req_i        (cl_req_i),
+      .cl_resp_o       (cl_resp_o),
+      .mem_req_o       (mem_req_o),
+      .mem_resp_i      (mem_resp_i),
+      .link_rx_flit_i  (link_rx_flit_i),
+      .link_rx_credit_o(link_rx_credit_o),
+      .link_tx_flit_o  (link_tx_flit_o),
+      .link_tx_credit_i(link_tx_credit_i),
+      .link_sleep_req_o(link_sleep_req_o),
+      .link_sleep_ack_i(link_sleep_ack_i),
+      .link_up_i       (link_up_i),
+      .link_ready_o    (link_ready_o)
+  );
+
+endmodule

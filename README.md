@@ -84,6 +84,24 @@ weakness found while testing.
   PREADY. With random initial state and a reset asserted from time zero, the read-address assertion of
   cj_rf_1r1w in an endpoint's ejection buffer fires at the first clock edge, because the wrapper has no reset
   to qualify its assertions.
+- The routing and link power runs of `group_level` (`uniform`, `shift`, `groups`, `progressive`, `light`,
+  `zeroload`, `wake`, `lastcredit` and `cancel`) have not been run yet. The product-size group build did not
+  finish on the shared machine before this commit, so the accepted throughput and the wake bound are not
+  measured in the group test and none of these runs has been seen to pass.
+- Seven of those runs are listed in `dv/expected_fail.txt` because no endpoint or router makes an adaptive
+  decision yet. Valiant and progressive decisions are missing (`uniform +mode=1`, `uniform +mode=3`,
+  `groups +groups=3`, `progressive`, `zeroload`), group shift under UGAL-L is then held to the 12.5% of
+  minimal routing (`shift +mode=2`), and the sleep penalty cannot steer light traffic (`light`).
+- Uniform random traffic under Valiant routing crosses two global links per packet, which in this group (two
+  terminals and two global links per router) limits accepted throughput to about 50%. `uniform +mode=1` is
+  therefore expected to miss the 75% target even once Valiant routing is built. This follows from the
+  topology and has not been measured.
+- In the group test the remote groups send a fixed share of their own traffic through random intermediates
+  (`+spread`, 87% under group shift with adaptive routing, 100% under uniform Valiant traffic, otherwise none)
+  instead of deciding by UGAL on their own link state, and the throughput counts the tested group's
+  terminals only.
+- The `light` run compares two phases that draw different random traffic, so it asks for a quarter fewer
+  wakes with the high penalty rather than for any reduction.
 - make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
   timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
   add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
