@@ -28,7 +28,7 @@ package group_route_pkg;
     return int'(head.kind[1]);
   endfunction
 
-  function automatic longint packet_key(head_t head);
+  function automatic longint route_key(head_t head);
     return (longint'(head.src) << 42) | (longint'(head.dst) << 26) | (longint'(head.kind) << 24) |
         longint'(head.tag);
   endfunction
@@ -219,7 +219,7 @@ package group_route_pkg;
       int base;
       string where;
       where = $sformatf("into %0d.%0d", router, port);
-      key = packet_key(head);
+      key = route_key(head);
       base = 3 * class_of(head);
       heads++;
       check_lookahead(where, own_group, router, head);
@@ -320,7 +320,7 @@ package group_route_pkg;
       int base, group, next;
       string where;
       where = $sformatf("out of %0d.%0d", router, port);
-      key = packet_key(head);
+      key = route_key(head);
       base = 3 * class_of(head);
       heads++;
       if (vc > base + 2) fail($sformatf("%s: VC %0d beyond two global hops: %s", where, vc, describe(head)));
@@ -474,6 +474,7 @@ package group_route_pkg;
       foreach (flits[i]) begin
         via.out_queue.push_back(flits[i]);
         via.out_due.push_back(due);
+        via.out_kind.push_back(PacketNormal);
       end
     endfunction
 
@@ -539,6 +540,7 @@ package group_route_pkg;
         while (at.out_queue.size() > queued) begin
           reply.push_front(at.out_queue.pop_back());
           void'(at.out_due.pop_back());
+          void'(at.out_kind.pop_back());
         end
         route_in(reply, via, 3 * class_of(head_t'(reply[0].data)) + 2, middle);
         send(via, reply, now + pick(5, 40));
@@ -618,7 +620,7 @@ package group_route_pkg;
         end
       route_in(flits, via, (middle >= 0) ? 2 : 1, middle);
       send(via, flits, now);
-      key = packet_key(head_t'(flits[0].data));
+      key = route_key(head_t'(flits[0].data));
       pending[key] = head_t'(flits[0].data);
       pending_memory[key] = memory;
       pending_line[key] = line;
@@ -657,7 +659,7 @@ package group_route_pkg;
       end
       route_in(flits, via, 3 * int'(head.kind[1]) + 1, own_group);
       send(via, flits, now);
-      transit_waiting[packet_key(head_t'(flits[0].data))] = int'(head.length);
+      transit_waiting[route_key(head_t'(flits[0].data))] = int'(head.length);
       transit_sent++;
     endfunction
 
@@ -665,7 +667,7 @@ package group_route_pkg;
       head_t head;
       longint key;
       head = head_t'(flits[0].data);
-      key = packet_key(head);
+      key = route_key(head);
 
       // Transit through our group, checked on arrival at its destination group
       if (transit_waiting.exists(key)) begin

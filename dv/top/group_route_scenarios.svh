@@ -86,12 +86,6 @@
       end
   endfunction
 
-  // Register access on every router
-  task automatic write_all(logic [11:0] addr, logic [31:0] data);
-    for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, addr, data, 0));
-    wait_apb();
-  endtask
-
   task automatic read_reg(int r, logic [11:0] addr, output logic [31:0] data);
     group_apb_op op;
     op = apb[r].push(0, addr, 0, 0);
@@ -99,9 +93,11 @@
     data = op.read_data;
   endtask
 
+  // The flit counts of the reference follow minimal routes, so adaptive runs leave them out
   task automatic set_mode(int mode);
     write_all(12'h018, 32'(mode) | (32'(mode) << 2));
     route_check.mode = '{mode, mode};
+    if (mode != 0) counts.flits_known = 0;
   endtask
 
   function automatic string mode_name(int mode);
