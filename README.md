@@ -100,6 +100,9 @@ weakness found while testing.
   (`+spread`, 87% under group shift with adaptive routing, 100% under uniform Valiant traffic, otherwise none)
   instead of deciding by UGAL on their own link state, and the throughput counts the tested group's
   terminals only.
+- In the adaptive runs of the group test the per-port flit counts of the reference are left out of the final
+  counter check, because they follow minimal routes. `NONMINIMAL` and `PROGRESSIVE` are compared there with
+  the decisions and diversions that the routing checker sees on the links instead of with zero.
 - The `light` run compares two phases that draw different random traffic, so it asks for a quarter fewer
   wakes with the high penalty rather than for any reduction.
 - make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
