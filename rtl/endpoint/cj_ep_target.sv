@@ -531,7 +531,7 @@ module cj_ep_target #(
   // Outstanding memory transactions and a lone R beat wait for the memory's valids, which
   // open the clock gate by themselves
   assign active_o = hold_valid_q || ar_valid_q || aw_valid_q || w_valid_q || b_valid_q
-      || r_count_q == 2'd2 || emit_count_q != '0;
+      || r_full_q || emit_count_q != '0;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
