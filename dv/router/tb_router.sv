@@ -46,8 +46,136 @@ module tb;
   logic [NumPorts-1:0] drop_event;
   int drop_events;
 
+  // Scoreboard that also knows the progressive re-evaluation. With exact set it decides each
+  // re-evaluation from the ports' sleep state, which is the whole estimate only while the router
+  // is drained, and otherwise it accepts the minimal port or any eligible global port.
+  class cj_reeval_board extends cj_router_scoreboard;
+    bit exact;
+    bit stable;
+    bit sleeping[MaxPorts];
+    int reevaluated;
+    int diverts;
+    int open_decisions[int];
+    longint last_arrival[string];
+
+    function new(cj_route_model model, int num_ports, int num_vcs);
+      super.new(model, num_ports, num_vcs);
+    endfunction
+
+    function int far_group(int port);
+      return (int'(model.cfg.group_id) + int'(model.cfg.port[port].neighbour) + 1) % model.num_groups();
+    endfunction
+
+    function bit eligible(int port, head_t head);
+      return model.cfg.port[port].role == RoleGlobal && far_group(port) != int'(head.src.group)
+          && far_group(port) != int'(head.dst.group);
+    endfunction
+
+    function bit reevaluates(cj_packet packet);
+      return packet.head.route.progressive && model.cfg.port[packet.in_port].role == RoleLocal
+          && packet.head.dst.group != model.cfg.group_id && packet.in_vc % VcsPerClass == 0;
+    endfunction
+
+    function int estimate(int port);
+      return sleeping[port] ? int'(model.cfg.sleep_penalty) : 0;
+    endfunction
+
+    function void forget_order(cj_packet_record record);
+      string key;
+      key = order_key(record.packet.in_port, record.packet.in_vc, record.expected_port);
+      foreach (order[key][i]) begin
+        if (order[key][i] == record.packet.id) begin
+          order[key].delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    // Moves a packet's expectation to the port it takes
+    function void settle_port(cj_packet_record record, int port, bit at_departure);
+      head_t head;
+      string key;
+      forget_order(record);
+      head = record.packet.head;
+      head.route.progressive = 1'b0;
+      if (port != record.expected_port) begin
+        head.route.nonminimal = 1'b1;
+        head.route.intermediate = GroupWidth'(far_group(port));
+        record.expected_vc = record.packet.in_vc + 1;
+        diverts++;
+      end
+      record.packet.head = head;
+      record.expected_port = port;
+      key = order_key(record.packet.in_port, record.packet.in_vc, port);
+
+      // Settled at departure, so no later packet of its VC may have left that port already
+      if (at_departure) begin
+        if (last_arrival.exists(key) && last_arrival[key] > record.arrival[0])
+          error($sformatf("packet %0d left port %0d behind a later packet from its VC", record.packet.id, port));
+        order[key].push_front(record.packet.id);
+      end else begin
+        order[key].push_back(record.packet.id);
+      end
+    endfunction
+
+    virtual function void rx_flit(int port, cj_packet packet, int index, longint now);
+      cj_packet_record record;
+      head_t head;
+      super.rx_flit(port, packet, index, now);
+      if (index != 0 || !records.exists(packet.id)) return;
+      record = records[packet.id];
+      if (record.drop || !packet.head.route.progressive) return;
+      if (!reevaluates(packet)) begin
+        head = record.packet.head;
+        head.route.progressive = model.cfg.port[packet.in_port].role == RoleTerminal
+            && model.cfg.port[record.expected_port].role == RoleLocal;
+        record.packet.head = head;
+        return;
+      end
+      reevaluated++;
+      if (exact) begin
+        int best;
+        best = -1;
+        if (!stable) error($sformatf("packet %0d re-evaluated outside a quiet window", packet.id));
+        for (int p = 0; p < num_ports; p++)
+          if (eligible(p, packet.head) && (best < 0 || estimate(p) < estimate(best))) best = p;
+        if (best >= 0 && 3 * estimate(record.expected_port) > 5 * estimate(best) + int'(model.cfg.ugal_threshold))
+          settle_port(record, best, 0);
+        else settle_port(record, record.expected_port, 0);
+      end else begin
+        open_decisions[packet.id] = record.expected_port;
+        forget_order(record);
+      end
+    endfunction
+
+    virtual function void tx_flit(int port, flit_t flit, longint now);
+      if (flit.head) begin
+        head_t head;
+        int id;
+        head = head_t'(flit.data);
+        id = int'(head.line[31:0]);
+        if (open_decisions.exists(id) && records.exists(id)) begin
+          if (port != open_decisions[id] && !eligible(port, records[id].packet.head))
+            error($sformatf("packet %0d left on port %0d, neither its minimal port %0d nor an eligible global port", id,
+                            port, open_decisions[id]));
+          else settle_port(records[id], port, 1);
+          open_decisions.delete(id);
+        end
+      end
+      super.tx_flit(port, flit, now);
+      if (flit.head) begin
+        head_t head;
+        int id;
+        head = head_t'(flit.data);
+        id = int'(head.line[31:0]);
+        if (records.exists(id))
+          last_arrival[order_key(records[id].packet.in_port, records[id].packet.in_vc, port)] = records[id].arrival[0];
+      end
+    endfunction
+  endclass
+
   cj_route_model model;
-  cj_router_scoreboard board;
+  cj_reeval_board board;
   int next_id;
   string scenario;
   int packets_per_port;
@@ -79,12 +207,34 @@ module tb;
       .link_up_i(link_up),
       .link_ready_o(link_ready),
       .drained_o(drained),
-      .drop_event_o(drop_event)
+      .drop_event_o(drop_event),
+      .divert_event_o(divert_event)
   );
 
   always @(posedge clk) begin
     if (!rst_n) drop_events <= 0;
     else drop_events <= drop_events + $countones(drop_event);
+  end
+
+  logic [NumPorts-1:0] divert_event;
+  logic [NumPorts-1:0] sleeping_last;
+  int divert_events;
+  int quiet_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) divert_events <= 0;
+    else divert_events <= divert_events + $countones(divert_event);
+  end
+
+  // Sleep state seen by the scoreboard, and how long it and the drained status have held
+  always @(posedge clk) begin
+    if (!rst_n || !drained || (tx_sleep_req | tx_sleep_ack) != sleeping_last) quiet_cycles <= 0;
+    else quiet_cycles <= quiet_cycles + 1;
+    sleeping_last <= tx_sleep_req | tx_sleep_ack;
+    if (board != null) begin
+      for (int p = 0; p < NumPorts; p++) board.sleeping[p] = tx_sleep_req[p] || tx_sleep_ack[p];
+      board.stable = quiet_cycles >= 4;
+    end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_link
@@ -134,6 +284,7 @@ module tb;
   int output_mask;
   int vc_mask;
   int length_force;
+  bit marks;
 
   function automatic cj_packet make_packet(int in_port, int want_port, bit allow_drop, int avoid_port = -1);
     cj_packet packet;
@@ -188,6 +339,7 @@ module tb;
       hops = $urandom % 3;
       if (model.is_global(here.port) && hops == 2) hops = $urandom % 2;
       if (!vc_mask[vc_of(msg_class, 2'(hops))]) continue;
+      if (marks && !head.route.nonminimal && hops == 0 && $urandom % 3 == 0) head.route.progressive = 1'b1;
 
       packet = new(next_id);
       next_id++;
@@ -520,6 +672,134 @@ module tb;
     if (asleep == 0) board.error("no packet met a sleeping port");
   endtask
 
+  // Marked head from the source group that this router re-evaluates, minimal toward group dst_group
+  function automatic cj_packet make_probe(int in_port, int minimal_port, int dst_group, int length);
+    cj_packet packet;
+    head_t head;
+    int msg_class;
+    length_force = length;
+    do packet = make_packet(in_port, minimal_port, 0);
+    while (int'(packet.head.dst.group) != dst_group || packet.head.route.nonminimal);
+    length_force = 0;
+    head = packet.head;
+    head.route = '0;
+    head.route.progressive = 1'b1;
+    head.src.group = cfg.group_id;
+    head.src.router = RouterWidth'((int'(cfg.router_id) + 1) % model.num_routers());
+    msg_class = int'(class_of_kind(head.kind));
+    packet.head = head;
+    packet.in_vc = int'(vc_of(msg_class[0], 2'd0));
+    foreach (packet.flits[i]) packet.flits[i].vc = VcWidth'(packet.in_vc);
+    packet.flits[0].data = FlitWidth'(head);
+    return packet;
+  endfunction
+
+  task automatic wait_done(cj_packet packet);
+    while (!board.records.exists(packet.id) || !board.records[packet.id].done) wait_cycles(1);
+  endtask
+
+  // Re-evaluation at zero load against the sleeping ports, then a run of back-to-back heads
+  task automatic run_progressive();
+    int wake;
+    int zero_load;
+    int asleep_kept;
+    int worst_asleep;
+    int outcomes[string];
+    wake = int'(cfg.wake_latency);
+    zero_load = -1;
+    worst_asleep = 0;
+    asleep_kept = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].cable_delay = 0;
+      setting[p].credit_delay = 0;
+      setting[p].send_percent = 100;
+      setting[p].release_percent = 100;
+      setting[p].hold_cycles = 0;
+    end
+    board.exact = 1;
+    for (int n = 0; n < packets_per_port; n++) begin
+      int minimal_port;
+      int other_port;
+      int dst_group;
+      bit minimal_awake;
+      bit other_awake;
+      cj_packet probe;
+      cj_packet warm[$];
+      cj_packet_record record;
+      string outcome;
+
+      minimal_port = globals[$urandom%globals.size()];
+      other_port = globals[0] == minimal_port ? globals[1] : globals[0];
+      dst_group = board.far_group(minimal_port);
+      minimal_awake = 1'($urandom);
+      other_awake = 1'($urandom);
+
+      // Everything asleep, then one packet through each port that should be awake
+      for (int i = 0; i < 2000 && !(tx_sleep_ack[minimal_port] && tx_sleep_ack[other_port]); i++) wait_cycles(1);
+      if (minimal_awake) warm.push_back(make_packet(terminals[0], minimal_port, 0));
+      if (other_awake) warm.push_back(make_packet(terminals[0], other_port, 0));
+      foreach (warm[i]) push(warm[i]);
+      foreach (warm[i]) wait_done(warm[i]);
+      for (int i = 0; i < 200 && quiet_cycles < 6; i++) wait_cycles(1);
+      if (board.sleeping[minimal_port] == minimal_awake || board.sleeping[other_port] == other_awake)
+        board.error($sformatf("ports %0d and %0d not in the intended sleep state", minimal_port, other_port));
+
+      probe = make_probe(locals[$urandom%locals.size()], minimal_port, dst_group, 1 + $urandom % 3);
+      push(probe);
+      wait_done(probe);
+      record = board.records[probe.id];
+      if (record.expected_port != minimal_port) outcome = "diverted to an awake port";
+      else if (!minimal_awake) outcome = "kept on its sleeping port";
+      else outcome = "kept minimal";
+      outcomes[outcome]++;
+
+      // Hop latency: 9 cycles at zero load, or the wake bound plus the late cycle
+      if (!minimal_awake && record.expected_port == minimal_port) begin
+        asleep_kept++;
+        if (board.last_head_latency > worst_asleep) worst_asleep = int'(board.last_head_latency);
+        if (board.last_head_latency > wake + 7)
+          board.error($sformatf("re-evaluated head for sleeping port %0d took %0d cycles, wake latency %0d",
+                                minimal_port, board.last_head_latency, wake));
+      end else begin
+        if (zero_load < 0) zero_load = int'(board.last_head_latency);
+        if (board.last_head_latency != 8)
+          board.error($sformatf("re-evaluated head took %0d cycles after its receive cycle, expected 8",
+                                board.last_head_latency));
+      end
+    end
+
+    // Heads back to back on one input, marked and unmarked, decided under their own load
+    board.exact = 0;
+    for (int burst = 0; burst < 8; burst++) begin
+      int in_port;
+      in_port = locals[$urandom%locals.size()];
+      for (int i = 0; i < 6; i++) begin
+        int minimal_port;
+        cj_packet packet;
+        minimal_port = globals[$urandom%globals.size()];
+        if ($urandom % 3 == 0) begin
+          length_force = 1;
+          packet = make_packet(in_port, -1, 0);
+          length_force = 0;
+          packet.in_vc = int'(vc_of(class_of_kind(packet.head.kind), 2'd0));
+          foreach (packet.flits[f]) packet.flits[f].vc = VcWidth'(packet.in_vc);
+        end else begin
+          packet = make_probe(in_port, minimal_port, board.far_group(minimal_port), 1);
+        end
+        push(packet);
+      end
+      wait_cycles(40 + $urandom % 40);
+    end
+    drain();
+
+    foreach (outcomes[key]) $display("progressive probe %s: %0d", key, outcomes[key]);
+    $display("progressive: zero-load re-evaluated hop %0d cycles after the receive cycle, worst %0d cycles to a sleeping port with wake latency %0d, %0d of %0d re-evaluations diverted",
+             zero_load, worst_asleep, wake, board.diverts, board.reevaluated);
+    if (!outcomes.exists("kept minimal") || !outcomes.exists("kept on its sleeping port")
+        || (3 * int'(cfg.sleep_penalty) > int'(cfg.ugal_threshold)) != outcomes.exists("diverted to an awake port"))
+      board.error("re-evaluation outcomes differ from what the penalty and threshold allow");
+  endtask
+
   // Cycle watchdog
   initial begin
     max_cycles = 200000;
@@ -544,6 +824,7 @@ module tb;
     void'($value$plusargs("outputs=%h", output_mask));
     void'($value$plusargs("vcs=%h", vc_mask));
     void'($value$plusargs("length=%d", length_force));
+    marks = $test$plusargs("marks");
     void'($value$plusargs("scenario=%s", scenario));
     void'($value$plusargs("packets=%d", packets_per_port));
     num_groups  = NumPorts == 32 ? 129 : 9;
@@ -556,7 +837,17 @@ module tb;
       cfg.port[locals[locals.size()-1]].role = RoleDisabled;
       $display("port %0d disabled", locals[locals.size()-1]);
     end
-    model = new(cfg, Cfg.loop_port);
+    begin
+      int penalty;
+      int threshold;
+      penalty = int'(cfg.sleep_penalty);
+      threshold = int'(cfg.ugal_threshold);
+      void'($value$plusargs("penalty=%d", penalty));
+      void'($value$plusargs("threshold=%d", threshold));
+      cfg.sleep_penalty = CountWidth'(penalty);
+      cfg.ugal_threshold = 8'(threshold);
+      model = new(cfg, Cfg.loop_port);
+    end
     board = new(model, NumPorts, NumVcs);
     board.verbose = $test$plusargs("verbose");
     monitor = board;
@@ -586,6 +877,7 @@ module tb;
       "linkdown": run_linkdown();
       "latency": run_latency();
       "wake": run_wake();
+      "progressive": run_progressive();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
@@ -600,6 +892,10 @@ module tb;
       $display("%0d link sleeps acknowledged", total_sleeps);
       if (cfg.idle_time != 0 && total_sleeps == 0) board.error("idle time set but no link went to sleep");
     end
+    $display("%0d marked heads re-evaluated, %0d diverted, %0d diversion events", board.reevaluated, board.diverts,
+             divert_events);
+    if (divert_events != board.diverts)
+      board.error($sformatf("%0d diversion events for %0d diverted heads", divert_events, board.diverts));
     if (board.errors > 0) $fatal(1, "%0d errors", board.errors);
     if (board.packets_out == 0) $fatal(1, "no packet checked");
     $display("TEST PASSED");

@@ -53,7 +53,9 @@ module input_env #(
       .rx_head_port_o (rx_head_port),
       .drop_o         (drop),
       .conflict_o     (conflict),
-      .empty_o        (empty)
+      .empty_o        (empty),
+      .reeval_i       ('0),
+      .progressive_o  ()
   );
 
   // Expected flit as the model queues it
