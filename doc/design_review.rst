@@ -108,7 +108,7 @@ covers it yet.
        source router 10 to 11 cycles.
      - Allocation is two registered stages. The endpoint makes the source route and UGAL decision before
        injection. A hop is 8 cycles, 9 with a progressive re-evaluation.
-     - router_level (zero-load latency). The timing run at the slow corner has not been made.
+     - router_level (latency and progressive scenarios). The timing run at the slow corner has not been made.
    * - D13
      - medium
      - A VC blocked behind a waking output fills one bank while another VC streams through the other, so the

@@ -16,7 +16,8 @@ Unit               Module                 Job
 input port         cj_input_port          receive register, shared buffer, per-VC lists, head rewrite
 buffer memory      cj_bellow_mem          two single-port banks and a bellow, one write and one read a cycle
 route computation  cj_route_compute       output port at the next router, two cycles
-congestion, UGAL   cj_ugal                per-port estimates and the progressive re-evaluation
+congestion         cj_ugal                per-port estimates, their broadcast and the re-evaluation table
+re-evaluation      cj_progressive         progressive decision for the head in one receive register
 VC allocator       cj_vc_alloc            output VC ownership
 switch allocator   cj_switch_alloc        one flit per input and per (row, output) each cycle
 crossbar           cj_crossbar            8 x 8 tiles of 4x4 subswitches with column buffers
@@ -47,9 +48,9 @@ Cycle  Stage             Work
 =====  ================  ======================================================================================
 
 Route computation has two stages and its result is needed only when the head leaves in cycle 5, so it is
-off the critical path. A router that re-evaluates a progressive packet adds one cycle. The source router
-costs no more than a transit router, because the endpoint makes the route and UGAL decision before injection
-and hands over every head with its port already known.
+off the critical path. A router that re-evaluates a progressive packet adds one cycle (see `Adaptive
+routing`_). The source router costs no more than a transit router, because the endpoint makes the route and
+UGAL decision before injection and hands over every head with its port already known.
 
 Flow control
 ------------
@@ -145,6 +146,57 @@ at the router reached through ``out_port_i``, which is what the input port needs
 steps are the ones in the interface specification. The first stage finds the router R' and the target
 group, and the second does the ``owner`` and ``localport`` lookups. The link offset (T - g' - 1) mod N is
 formed with a compare and an add, because N is programmable and we can't afford a modulo.
+
+Adaptive routing
+----------------
+
+Every decision compares congestion estimates of the deciding router's own outputs. cj_ugal sits in the
+router and sums, per output and class, the credit manager's used counts of the class's three VCs, adds
+``SLEEP_PENALTY`` while the port's sleep request or acknowledge is high and registers the result. A second
+register stage does two jobs. It broadcasts the estimates to the eight endpoints, and it precomputes what the
+input ports need for a re-evaluation, all per class: three times each port's estimate (the minimal cost),
+five times each global port's estimate plus the threshold (the detour cost), the far group of each global
+port and a pairwise order of the global ports by estimate, lower port first on a tie. Both stages load only
+when a count, a sleep level or the configuration changes, so an idle router does not clock them. Every
+decision therefore sees the counts of two cycles before.
+
+Source decision
+~~~~~~~~~~~~~~~
+
+cj_ep_route in the network interface runs two route lookups per class side by side, the minimal one and one
+toward an intermediate group. The intermediate group is drawn as the head enters the lookup. The endpoint's
+32-bit LFSR gives 16 bits per class, we scale them to 0 to N - 3 with one multiply by N - 2 and a shift, and
+two compare-and-increment steps skip the source and destination groups. Two cycles later both ports are
+known, the two estimates are picked out of the broadcast, and the UGAL-L compare chooses one. The compare
+takes two short adds and a 14-bit compare after two 32-way multiplexers, which fits the cycle that writes the
+head into staging. The LFSR steps only when a head draws.
+
+For example, a request from group 2 to group 6 with N = 9 might draw r = 4, which skips group 2 and lands on
+group 5. If the minimal first port has estimate 40 and the port toward group 5 has 20, the packet goes through
+group 5 as long as ``UGAL_THRESHOLD`` is below 20, because 120 > 100 + T.
+
+A head sent with nonminimal set raises the interface's NONMINIMAL event. The interface sends one flit a
+cycle, so one event line per endpoint counts every decision.
+
+Progressive re-evaluation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision is made for the head in the receive register (cycle 2), because the head's output port goes
+into the VC queue as the head is written. cj_progressive marks each global port eligible whose far group is
+neither the source nor the destination group and picks the one that the precomputed order puts ahead of every
+other eligible port. Only the compare of the minimal cost, selected by the lookahead, against that port's
+detour cost is left in the cycle. A diverted head is written with the global port as its output, so its body
+flits follow it and its output VC is one higher.
+
+The lookahead for the next router has to be computed from the decided port, so the re-evaluated head cannot
+start route computation in cycle 2. It waits one cycle in a hold register and starts in cycle 3. The hold
+register also masks the head from the input pick for that one cycle, so it is never granted before its route
+is written. Because there is one route computation unit per input, a head that arrives right behind a held
+head must take the hold register too, and the one-cycle delay carries over a run of back-to-back heads until a
+body flit or an idle cycle breaks it. While a head sits in the hold register the port reports it, with its
+decided output, as the head that keeps that output awake, so a diverted head wakes a sleeping global port
+exactly as any other head would. The router clears the progressive mark when it writes the route state,
+except on the source router's hop from a terminal to a local port.
 
 Allocation
 ----------
@@ -274,8 +326,9 @@ port. The response packet goes back to the request's source with its tag.
 Network interface
 ~~~~~~~~~~~~~~~~~
 
-The interface makes the source route and UGAL decision for every packet it injects, using cj_route_compute
-with ``here_i`` = 1 and the registered congestion broadcast. Requests are injected on VC 0 and responses on VC 3,
+The interface makes the source route and UGAL decision for every packet it injects in cj_ep_route, which
+runs cj_route_compute with ``here_i`` = 1 and reads the registered congestion broadcast (see `Source
+decision`_). Requests are injected on VC 0 and responses on VC 3,
 interleaved flit by flit, each flit checking its own VC's credit. Staging is separate per class, so a request
 stalled for credits never holds a response back. On ejection, flits are reassembled per VC, because VCs
 interleave on the terminal link. Whole request packets go to the target side and response flits to the

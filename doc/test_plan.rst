@@ -32,6 +32,11 @@ crossbar         cj_crossbar                      flits leave each output in gra
 credit_mgr       cj_credit_mgr                    counts stay between 0 and B, several draws in one cycle never
                                                   overdraw, class caps, credits while asleep, hold at initial
                                                   counts while link is down
+ugal             cj_ugal, cj_progressive,         every estimate against the formula two cycles later, saturation
+                 cj_ep_route                      and penalty, each re-evaluation (candidate, tie, divert) and each
+                                                  source decision (mode, same group, N < 3, drops, UGAL-L compare,
+                                                  progressive mark), intermediate never source or destination and
+                                                  drawn about evenly, with 2, 3, 9, 17 and 129 groups
 ===============  ===============================  ==================================================================
 
 Router and endpoint tests
@@ -41,8 +46,12 @@ router_level runs one cj_router with link models on every port (programmable cab
 sleep protocol checks) and a reference route model. It checks that no flit is lost or duplicated, that
 credits stay in bounds, that VCs never decrease, that each packet leaves on the port the route model gives,
 zero-load latency for every hop type, the wake bound (idle times 4 and 6 so far), hot spots, drops to
-disabled ports and link restart with poisoned tails. Idle times 1 and 2 with heads arriving around the timer's
-expiry, and the progressive re-evaluation latency, are still to be added. router_full is the same testbench at
+disabled ports and link restart with poisoned tails. The progressive scenario sends marked heads over local
+links at zero load with the minimal and the other global port each awake or asleep, and the scoreboard decides
+every re-evaluation from the sleep penalty. It checks the port, VC and rewritten head, the hop latency (9
+cycles, or the wake bound plus one for a sleeping port) and the diversion events, and it ends with runs of
+back-to-back heads. Random runs with marked heads accept the minimal port or any eligible global port. Idle
+times 1 and 2 with heads arriving around the timer's expiry are still to be added. router_full is the same testbench at
 the product size, run by ``make test-product``.
 
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model

@@ -24,7 +24,8 @@ that restore AXI order through 512-entry tracking tables, and a management loopb
 ## What works
 
 The router, the endpoints, the register block, the loopback and the top level are written in full at the
-product size, with minimal routing. Each unit below has passed its own tests in `make test`.
+product size, with minimal, Valiant, UGAL-L and progressive routing. Each unit below has passed its own tests
+in `make test`.
 
 | Unit | Modules | Tests |
 |---|---|---|
@@ -32,6 +33,7 @@ product size, with minimal routing. Each unit below has passed its own tests in 
 | Input port | cj_input_port, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
+| Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, router_level |
 | Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level |
 | Top | cj_dfr, cj_regs, cj_event_counter, cj_loopback | regs, loopback |
 
@@ -62,6 +64,8 @@ twenty minutes to one. `make model` runs the Murphi models of the endpoint order
 |---|---|---|---|
 | Zero-load hop, receive pins to transmit pins | at most 10 cycles | 7 cycles after the receive cycle for all 15 hop types (8 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
 | Flit for a sleeping port | wake latency + 6 | 33 cycles worst case at a wake latency of 30 | `make test TESTS=router_level` (wake scenario) |
+| Zero-load hop with a progressive re-evaluation | at most 10 cycles | 8 cycles after the receive cycle (9 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
+| Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 25 of 30 killed, 5 survivors listed below | `make mutants` |
@@ -72,9 +76,11 @@ twenty minutes to one. `make model` runs the Murphi models of the endpoint order
 Each line is a feature not built yet, a target not measured or missed, a failing test kept in the suite, or a
 weakness found while testing.
 
-- UGAL-L, Valiant and progressive routing and the congestion estimator (cj_ugal) are not built. Every packet
-  routes minimally, the MODE, UGAL_THRESHOLD and SLEEP_PENALTY registers have no effect, and the NONMINIMAL and
-  PROGRESSIVE counters read zero.
+- The adaptive routing throughput targets (uniform random at least 75% in each mode, group shift under UGAL-L
+  at least 40%) are not measured, because the group test does not run these modes yet. The estimator, the
+  source decision and the re-evaluation are tested at unit and router level only. No test yet checks a source
+  decision inside cj_dfr, Valiant transit through the remote groups, or the NONMINIMAL and PROGRESSIVE counters
+  as read over APB.
 - The power manager is only partly built. The column buffers and crossbar outputs have clock gates, but the
   input ports, allocators and endpoints do not, and the idle-power run (gate-level activity, report_power at
   the typical corner) has not been made.
@@ -86,8 +92,9 @@ weakness found while testing.
   to qualify its assertions.
 - make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
   timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
-  add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
-  the ejection read.
+  add), the 32-input output pick, the endpoint's response head check, the target's memory-ready path into
+  the ejection read, and the progressive decision that feeds the VC queues and the wake logic in the
+  receive-register cycle.
 - `endpoint_level +scenario=random +bursts=200 +mem_interleave` fails and is listed in
   `dv/expected_fail.txt`. The target side needs the two beats of a read burst back to back, so a memory that
   interleaves read data of different IDs (allowed by AXI4) breaks it. The specification now requires a read
