@@ -1,0 +1,4 @@
+-f rtl/endpoint.f
+dv/common/cj_route_model.sv
+dv/common/cj_net_builder.sv
+dv/unit/ep_route/tb.sv

@@ -99,6 +99,10 @@ weakness found while testing.
   `dv/expected_fail.txt`. The target side needs the two beats of a read burst back to back, so a memory that
   interleaves read data of different IDs (allowed by AXI4) breaks it. The specification now requires a read
   data interleaving depth of 1 on the memory ports.
+- `ep_route +groups=9 +routers=4 +phases=10` fails and is listed in `dv/expected_fail.txt`. With its seed the
+  read-address assertion of cj_rf_1r1w in the ejection buffer fires at the first clock edge, the reset fault
+  described above. The version committed here, with the drop count relaxed for two drops in one cycle, has
+  not been run yet.
 - Ages are kept as differences of 16-bit time stamps, so a wait of more than 65,535 cycles in one router or
   one endpoint queue is undercharged.
 - Each endpoint event output is one bit wide, so two events of one kind in one cycle of one endpoint (a DECERR
