@@ -101,8 +101,8 @@ weakness found while testing.
   data interleaving depth of 1 on the memory ports.
 - `ep_route +groups=9 +routers=4 +phases=10` fails and is listed in `dv/expected_fail.txt`. With its seed the
   read-address assertion of cj_rf_1r1w in the ejection buffer fires at the first clock edge, the reset fault
-  described above. The version committed here, with the drop count relaxed for two drops in one cycle, has
-  not been run yet.
+  described above. Its drop-count check, relaxed because two drops in one cycle raise one event, has not been
+  run since that change.
 - Ages are kept as differences of 16-bit time stamps, so a wait of more than 65,535 cycles in one router or
   one endpoint queue is undercharged.
 - Each endpoint event output is one bit wide, so two events of one kind in one cycle of one endpoint (a DECERR
