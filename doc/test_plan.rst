@@ -32,6 +32,11 @@ crossbar         cj_crossbar                      flits leave each output in gra
 credit_mgr       cj_credit_mgr                    counts stay between 0 and B, several draws in one cycle never
                                                   overdraw, class caps, credits while asleep, hold at initial
                                                   counts while link is down
+ugal             cj_ugal, cj_progressive,         every estimate against the formula two cycles later, saturation
+                 cj_ep_route                      and penalty, each re-evaluation (candidate, tie, divert) and each
+                                                  source decision (mode, same group, N < 3, drops, UGAL-L compare,
+                                                  progressive mark), intermediate never source or destination and
+                                                  drawn about evenly, with 2, 3, 9, 17 and 129 groups
 ===============  ===============================  ==================================================================
 
 Router and endpoint tests
@@ -45,8 +50,13 @@ spots, drops to disabled ports and link restart with poisoned tails. In every sc
 received flit whose credit has not come back must not report link ready. The expiry scenario sweeps the gap
 between two packets for one output over every phase of the idle timer, with idle times 1 and 2, and checks
 that no sleep request rises once the second head has passed the receive register. The ready scenario holds
-flits in one input behind a stalled output and checks link ready before and after the drain. The
-progressive re-evaluation latency is still to be added.
+flits in one input behind a stalled output and checks link ready before and after the drain.
+
+The progressive scenario sends marked heads over local links at zero load with the minimal and the other
+global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
+checks the port, VC and rewritten head, the hop latency (9 cycles, or the wake bound plus one for a sleeping
+port) and the diversion events, and it ends with runs of back-to-back heads. Random runs with marked heads
+accept the minimal port or any eligible global port.
 
 group_level also runs a quiet scenario. After mixed traffic has stopped and every link port of the group
 sleeps, probes bound into every cj_clock_gate, cj_sram_sp and cj_rf_1r1w of the four nodes must see no enable
