@@ -651,6 +651,19 @@ module tb;
     $display("ready: port %0d held flits for %0d cycles, %0d link ready checks", victim, held_cycles, ready_checks);
   endtask
 
+  // Random traffic, then every link asleep, then no gate, SRAM or register-file enable may rise
+  task automatic run_quiet();
+    int window;
+    int loud;
+    window = 3000;
+    run_random(0);
+    while (tx_sleep_ack != '1) wait_cycles(1);
+    group_quiet_pkg::open_window();
+    wait_cycles(window);
+    loud = group_quiet_pkg::close_window(window);
+    if (loud != 0) board.error($sformatf("%0d enables rose with every link asleep", loud));
+  endtask
+
   // Cycle watchdog
   initial begin
     max_cycles = 200000;
@@ -720,6 +733,7 @@ module tb;
       "wake": run_wake();
       "expiry": run_expiry();
       "ready": run_ready();
+      "quiet": run_quiet();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -31,7 +31,7 @@ product size, with minimal routing. Each unit below has passed its own tests in 
 | Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb | common_fifo, common_skid, common_arb, common_mem |
 | Input port | cj_input_port, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
-| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
+| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level |
 | Top | cj_dfr, cj_regs, cj_event_counter, cj_loopback | regs, loopback |
 
@@ -61,7 +61,7 @@ twenty minutes to one. `make model` runs the Murphi models of the endpoint order
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Zero-load hop, receive pins to transmit pins | at most 10 cycles | 7 cycles after the receive cycle for all 15 hop types (8 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
-| Flit for a sleeping port | wake latency + 6 | 33 cycles worst case at a wake latency of 30 | `make test TESTS=router_level` (wake scenario) |
+| Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 25 of 30 killed, 5 survivors listed below | `make mutants` |
@@ -75,9 +75,15 @@ weakness found while testing.
 - UGAL-L, Valiant and progressive routing and the congestion estimator (cj_ugal) are not built. Every packet
   routes minimally, the MODE, UGAL_THRESHOLD and SLEEP_PENALTY registers have no effect, and the NONMINIMAL and
   PROGRESSIVE counters read zero.
-- The power manager is only partly built. The column buffers and crossbar outputs have clock gates, but the
-  input ports, allocators and endpoints do not, and the idle-power run (gate-level activity, report_power at
-  the typical corner) has not been made.
+- The router's clock gates are built (cj_power_mgr), but the endpoints have no clock gates of their own yet,
+  and the idle-power run (gate-level activity, report_power at the typical corner) has not been made.
+- The group quiet scenario (`group_level +scenario=quiet`) has not been run yet, because the four-node
+  testbench did not finish building in the time available. The same probes are bound in router_level, whose
+  quiet scenario watches one router.
+- In cj_regs the PREADY and interrupt registers load every cycle, although their values change only on an
+  event, which the interface specification (Idle power) does not allow. The group quiet check watches only
+  the enables of the clock-gate, SRAM and register-file wrappers, so it cannot see them. Registers outside
+  every gate in the router and at the top level were checked by reading the RTL, not by a test.
 - The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
   shift under UGAL-L) are not measured. Its first runs found two faults that are still open. CTRL.ENABLE takes
   effect one cycle before the APB write that sets it completes, so an AW already waiting is accepted before
