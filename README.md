@@ -110,8 +110,10 @@ weakness found while testing.
 - The product-size tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - cj_regs is about 720 lines, over the team's 600-line guide for one module.
 - Five of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
-  `make mutants` from failing on them. M007 (input port empty flag) shows that router_level never checks that
-  link_ready stays low while flits are buffered. M010 (a head in a receive register keeping its output busy)
-  shows that no directed test covers a head arriving as the idle timer expires. M014, M023 and M028 change a
+  `make mutants` from failing on them. M007 (input port empty flag) survived because router_level did not
+  check that link_ready stays low while flits are buffered, and M010 (a head in a receive register keeping its
+  output busy) because no directed test had a head arrive as the idle timer expires. router_level now checks
+  both (every scenario for link ready, the ready and expiry scenarios), but the two mutants have not been run
+  against it yet, so they stay listed. M014, M023 and M028 change a
   reset value or a bound that no reachable input reaches and are probably equivalent, but none has been proved
   so with eqy or mcy.
