@@ -914,6 +914,18 @@ module tb;
       board.error("re-evaluation outcomes differ from what the penalty and threshold allow");
   endtask
 
+  // Random traffic, then every link asleep, then no gate, SRAM or register-file enable may rise
+  task automatic run_quiet();
+    int window;
+    int loud;
+    window = 3000;
+    run_random(0);
+    while (tx_sleep_ack != '1) wait_cycles(1);
+    group_quiet_pkg::open_window();
+    wait_cycles(window);
+    loud = group_quiet_pkg::close_window(window);
+    if (loud != 0) board.error($sformatf("%0d enables rose with every link asleep", loud));
+  endtask
 
   // Cycle watchdog
   initial begin
@@ -996,6 +1008,8 @@ module tb;
       "expiry": run_expiry();
       "ready": run_ready();
       "progressive": run_progressive();
+
+      "quiet": run_quiet();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

@@ -34,6 +34,7 @@ in `make test`.
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, router_level |
+| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level |
 | Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback |
 | Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
@@ -95,6 +96,7 @@ more CPU time for the first build of a configuration.
 | Flit for a sleeping port | wake latency + 6 | 33 cycles worst case at a wake latency of 30 | `make test TESTS=router_level` (wake scenario) |
 | Zero-load hop with a progressive re-evaluation | at most 10 cycles | 8 cycles after the receive cycle (9 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
 | Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
+| Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 25 of 30 killed, 5 survivors listed below | `make mutants` |
@@ -137,6 +139,19 @@ weakness found while testing.
   `dv/expected_fail.txt` although it has not run yet.
   The other scenarios keep requests off the initiator ports while ENABLE is written.
 - With random initial state and a reset asserted from time zero, the read-address assertion of
+- The router's clock gates are built (cj_power_mgr), but the endpoints have no clock gates of their own yet,
+  and the idle-power run (gate-level activity, report_power at the typical corner) has not been made.
+- The group quiet scenario (`group_level +scenario=quiet`) has not been run yet, because the four-node
+  testbench did not finish building in the time available. The same probes are bound in router_level, whose
+  quiet scenario watches one router.
+- In cj_regs the PREADY and interrupt registers load every cycle, although their values change only on an
+  event, which the interface specification (Idle power) does not allow. The group quiet check watches only
+  the enables of the clock-gate, SRAM and register-file wrappers, so it cannot see them. Registers outside
+  every gate in the router and at the top level were checked by reading the RTL, not by a test.
+- The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
+  shift under UGAL-L) are not measured. Its first runs found two faults that are still open. CTRL.ENABLE takes
+  effect one cycle before the APB write that sets it completes, so an AW already waiting is accepted before
+  PREADY. With random initial state and a reset asserted from time zero, the read-address assertion of
   cj_rf_1r1w in an endpoint's ejection buffer fires at the first clock edge, because the wrapper has no reset
   to qualify its assertions.
 - `group_level +scenario=interleave` runs memories that interleave the read data of different IDs and is
@@ -205,9 +220,11 @@ weakness found while testing.
   both compile one configuration at the same time ccache saves nothing, so `.ci/run` pays for those builds
   twice.
 - Five of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
-  `make mutants` from failing on them. M007 (input port empty flag) shows that router_level never checks that
-  link_ready stays low while flits are buffered. M010 (a head in a receive register keeping its output busy)
-  shows that no directed test covers a head arriving as the idle timer expires. M014, M023 and M028 change a
+  `make mutants` from failing on them. M007 (input port empty flag) survived because router_level did not
+  check that link_ready stays low while flits are buffered, and M010 (a head in a receive register keeping its
+  output busy) because no directed test had a head arrive as the idle timer expires. router_level now checks
+  both (every scenario for link ready, the ready and expiry scenarios), but the two mutants have not been run
+  against it yet, so they stay listed. M014, M023 and M028 change a
   reset value or a bound that no reachable input reaches and are probably equivalent, but none has been proved
   so. M014 and M023 change a reset value that reaches a module output (pick_spec_o, next_write_word_o) which
   the user reads only with its valid flag, so a proof must cover the user too. An eqy run of M028 on cj_regs
