@@ -867,8 +867,12 @@ module tb;
     end
     for (int j = 0; j < NumLinks; j++) remote[j] = new(j);
 
+    // Node assertions stay off until the first reset has reached every flop, because with random initial
+    // state some fire before that (see the known issues). +assert_in_reset keeps them on from time zero.
+    if (!$test$plusargs("assert_in_reset")) $assertoff;
     running = 1;
     reset_group(5);
+    $asserton;
     release_reset();
     configure(1);
 
