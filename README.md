@@ -95,6 +95,12 @@ weakness found while testing.
 - With random initial state and a reset asserted from time zero, the read-address assertion of
   cj_rf_1r1w in an endpoint's ejection buffer fires at the first clock edge, because the wrapper has no reset
   to qualify its assertions.
+- The first two group_level runs (local with seed 1, remote with seed 2) stopped before any traffic. One hit
+  the cj_rf_1r1w assertion above at the first clock edge, the other hit cj_fifo's a_no_overflow in a crossbar
+  column buffer at time 0, both on random state before the reset had reached the flops. The testbench now
+  holds the node's assertions off until the first reset has been applied, and
+  `group_level +scenario=local +bursts=20 +assert_in_reset` keeps them on from time zero and is listed in
+  `dv/expected_fail.txt`. The rebuild with this change had not finished when this was written.
 - `group_level +scenario=interleave` runs memories that interleave the read data of different IDs and is
   listed in `dv/expected_fail.txt` (not run yet), for the same reason as `endpoint_level +mem_interleave`
   below.
