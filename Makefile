@@ -16,7 +16,7 @@ LINT_BUILDS := $(shell cat rtl/builds.txt 2>/dev/null)
 VERILATOR_LINT := verilator --lint-only -Wall --timing
 SLANG := slang --error-limit=50
 
-.PHONY: all lint test test-product elab model mutants clean
+.PHONY: all lint test test-product elab synth model mutants clean
 
 all: lint test elab
 
@@ -36,6 +36,9 @@ test-product:
 
 elab:
 	@scripts/elab.sh $(BUILD)/elab
+
+synth:
+	@syn/synth.sh $(BUILD)/synth
 
 model:
 	@scripts/model.sh $(BUILD)/model

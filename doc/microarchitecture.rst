@@ -291,3 +291,34 @@ twice. Only terminals of the same router can reach it.
 cj_regs decodes APB, holds the configuration and drives ``router_cfg_t`` to the router and endpoints. It
 accepts routing-state writes only while ``ENABLE`` is 0 and the drained status is high. Event counters sit in
 cj_regs and count the event pulses of the units.
+
+Synthesis and timing
+--------------------
+
+``make synth`` maps the whole product cj_dfr to the ASAP7 cells of the flow's platform and times it with
+OpenSTA at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the RTL with read_slang and
+``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions. The design is
+never flattened. read_slang writes one module per instance, and ``syn/dedup.py`` merges the copies that are
+identical once their children are merged, so each of the 121 distinct modules is mapped once and OpenSTA links
+the hierarchical netlist. The run uses one core and stayed near 2 GB, but it takes well over an hour.
+
+=============================================  ============  ==================================================
+Memory                                         Shape         Synthesized as
+=============================================  ============  ==================================================
+payload banks, ports 23 to 30                  256 x 256     fakeram7_256x256
+payload banks, other ports                     32 x 256      fakeram7_64x256, lower half used
+reorder data                                   256 x 256     fakeram7_256x256
+cj_rf_1r1w arrays above 4,096 bits             512 x 9..37   fakeregfile_128x64 tiles, 4 per 64 bits of width
+smaller register files, FIFOs, column buffers  any           flops
+=============================================  ============  ==================================================
+
+The register-file macro gives its read data for one cycle only, so the wrapper keeps a copy and holds the
+word until the next read, as the flop model does. The 512-word arrays are the input lists and route files of
+the deep ports and the tracking-table arrays of the endpoints.
+
+The timing is taken before placement, so clocks are ideal, there are no wire loads and only data pins are
+timed. The reset is false-pathed and recovery and removal checks are off, because the reset tree is not
+buffered yet. Every input and output has 1,042 ps (40% of the cycle) outside the block, which leaves
+1,562 ps from a pin to the first flop and 520 ps for a path that passes from an input straight to an output.
+``syn/summary.py`` prints the worst and total negative slack and the worst paths grouped by kind, and it
+fails when a report or one of its sections is missing.

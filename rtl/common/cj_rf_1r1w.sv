@@ -26,7 +26,78 @@ module cj_rf_1r1w #(
   logic [Banks-1:0][Width-1:0] bank_word;
   logic [Width-1:0]            rdata_q;
 
-  if (Banks == 1) begin : g_single
+`ifdef SYNTHESIS
+  // Arrays above MacroBits become tiles of fakeregfile_128x64, whose read data is registered inside
+  // the macro. The tile row of a read is registered beside it to pick the word a cycle later.
+  localparam int unsigned TileRows = 128;
+  localparam int unsigned TileWidth = 64;
+  localparam bit UseMacro = (Depth * Width) > MacroBits;
+
+  if (UseMacro && (Depth % TileRows) != 0) begin : g_bad_shape
+    $fatal(1, "cj_rf_1r1w: %0d words do not tile fakeregfile_128x64", Depth);
+  end
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Rows = Depth / TileRows;
+    localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned TileAddrWidth = $clog2(TileRows);
+    localparam int unsigned RowSelectWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [   RowSelectWidth-1:0]                        write_row;
+    logic [   RowSelectWidth-1:0]                        read_row;
+    logic [   RowSelectWidth-1:0]                        read_row_q;
+    logic [             Rows-1:0][Columns*TileWidth-1:0] row_word;
+    logic [Columns*TileWidth-1:0]                        padded_wdata;
+
+    assign write_row = (Rows > 1) ? RowSelectWidth'(waddr_i >> TileAddrWidth) : '0;
+    assign read_row = (Rows > 1) ? RowSelectWidth'(raddr_i >> TileAddrWidth) : '0;
+    assign padded_wdata = (Columns * TileWidth)'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .ren_in   (re_i && read_row == RowSelectWidth'(r)),
+            .raddr_in (raddr_i[TileAddrWidth-1:0]),
+            .rdata_out(row_word[r][c*TileWidth+:TileWidth]),
+            .wen_in   (we_i && write_row == RowSelectWidth'(r)),
+            .waddr_in (waddr_i[TileAddrWidth-1:0]),
+            .wdata_in (padded_wdata[c*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}})
+        );
+      end
+    end
+
+    logic             read_q;
+    logic [Width-1:0] macro_word;
+    logic [Width-1:0] held_word_q;
+
+    always_ff @(posedge clk_i) begin
+      read_q <= re_i;
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    // The macro's output is only good for the cycle after a read, so we keep a copy to hold the
+    // word until the next read as the flop model does
+    assign macro_word = Width'(row_word[read_row_q]);
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) begin
+        held_word_q <= macro_word;
+      end
+    end
+
+    assign bank_word = '0;
+    assign rdata_q   = read_q ? macro_word : held_word_q;
+  end
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (!UseMacro && Banks == 1) begin : g_single
     logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -43,7 +114,7 @@ module cj_rf_1r1w #(
         rdata_q <= bank_word[0];
       end
     end
-  end else begin : g_banked
+  end else if (!UseMacro) begin : g_banked
     localparam int unsigned SelectWidth = AddrWidth - RowWidth;
 
     logic [SelectWidth-1:0] write_bank;

@@ -1,0 +1,34 @@
+set out $::env(SYN_OUT)
+set here [file dirname [info script]]
+set top [expr {[info exists ::env(SYN_TOP)] ? $::env(SYN_TOP) : "cj_dfr"}]
+
+foreach lib [concat $::env(SYN_CELL_LIBS) $::env(SYN_MACRO_LIBS)] {
+  read_liberty $lib
+}
+read_verilog $out/$top.v
+link_design $top
+read_sdc $here/cj_dfr.sdc
+
+# Data pins only before placement, so recovery and removal at the asynchronous resets are left out
+set sta_recovery_removal_checks_enabled 0
+
+set report $out/timing.rpt
+set file [open $report w]
+puts $file "== wns"
+close $file
+report_wns -max -digits 0 >> $report
+set file [open $report a]
+puts $file "== tns"
+close $file
+report_tns -max -digits 0 >> $report
+set file [open $report a]
+puts $file "== endpoints"
+close $file
+report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -format end -digits 0 >> $report
+set file [open $report a]
+puts $file "== paths"
+close $file
+report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -format full -digits 0 >> $report
+set file [open $report a]
+puts $file "== end"
+close $file

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Synthesizes cj_dfr (or SYN_TOP from SYN_FILES) for ASAP7 and times it at the slow corner
+set -euo pipefail
+out=${1:?usage: synth.sh build-folder}
+here=$(cd "$(dirname "$0")" && pwd)
+export TMPDIR=/tmp
+
+for tool in yosys sta python3; do
+  command -v $tool > /dev/null || { echo "synth: $tool not found"; exit 1; }
+done
+platform=${FLOW_HOME:?synth: FLOW_HOME not set}/platforms/asap7
+[ -d "$platform/lib/NLDM" ] || { echo "synth: no ASAP7 platform in $platform"; exit 1; }
+mkdir -p "$out/lib"
+
+# Slow-corner RVT cells and the macros the wrappers use. Yosys's abc does not read
+# gzipped Liberty, so the cell libraries are unpacked into the build folder.
+cells=""
+for group in AO INVBUF OA SEQ SIMPLE; do
+  source=$(ls "$platform"/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | head -1)
+  target=$out/lib/$(basename "${source%.gz}")
+  if [[ $source == *.gz ]]; then
+    gunzip -c "$source" > "$target"
+  else
+    cp "$source" "$target"
+  fi
+  cells="$cells $target"
+done
+macros=""
+for macro in fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64; do
+  macros="$macros $platform/lib/NLDM/$macro.lib"
+done
+export SYN_CELL_LIBS=$cells SYN_MACRO_LIBS=$macros SYN_OUT=$out
+export SYN_SEQ_LIB=$(ls "$out"/lib/asap7sc7p5t_SEQ_RVT_SS_*.lib)
+export SYN_KOGGE_STONE=$FLOW_HOME/platforms/common/lcu_kogge_stone.v
+
+# Elaborate with hierarchy, then merge the per-instance copies read_slang makes
+echo "synth: elaborating ${SYN_TOP:-cj_dfr}"
+yosys -q -l "$out/elab.log" -c "$here/elab.tcl" > /dev/null
+python3 "$here/dedup.py" "$out/elab.il" "$out/dedup.il" | tee "$out/dedup.log"
+
+echo "synth: mapping to ASAP7 cells"
+yosys -q -l "$out/synth.log" -c "$here/synth.tcl" > /dev/null
+
+echo "synth: timing at the slow corner"
+sta -no_init -no_splash -exit "$here/sta.tcl" > "$out/sta.log" 2>&1 || { tail -20 "$out/sta.log"; exit 1; }
+
+python3 "$here/summary.py" "$out"

@@ -56,6 +56,12 @@ minutes to compile with optimized C++, so they are listed in `dv/product_tests.t
 instead of `make test`. Tests compile their C++ at -O0, which cuts the build of the 512-flit ports from about
 twenty minutes to one. `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
 
+`make synth` maps cj_dfr to the ASAP7 cells and memory macros of the OpenROAD flow's platform with Yosys and
+times the hierarchical netlist with OpenSTA at the slow corner against the 2,604 ps clock. It runs outside CI.
+`SYN_TOP` and `SYN_FILES` select another top and file list, for example
+`make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`. The flow, its memory mapping and its timing budget are
+described in the microarchitecture document, section "Synthesis and timing".
+
 ## Measured results
 
 | Figure | Requirement | Measured | Make target |
@@ -84,10 +90,16 @@ weakness found while testing.
   PREADY. With random initial state and a reset asserted from time zero, the read-address assertion of
   cj_rf_1r1w in an endpoint's ejection buffer fires at the first clock edge, because the wrapper has no reset
   to qualify its assertions.
-- make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
-  timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
-  add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
-  the ejection read.
+- make pnr, formal (SymbiYosys) and coverage are not set up.
+- No timing figure for cj_dfr exists yet. `make synth` runs end to end on single units (cj_credit_mgr alone
+  gives 1,100 cells), but the first full cj_dfr run had not finished after more than 1.5 hours on a heavily
+  loaded machine. Generic synthesis took about 45 minutes, and mapping takes about 5 minutes for each of the
+  eight endpoint target sides, which come out as eight distinct modules. So no path has been fixed, and the likely long paths are still the column drain
+  (sequence match, 8:1 mux, link guard and the age add), the 32-input VC output pick into the switch grant and
+  the credit draw, route computation's table chain, the endpoint's response head check and the target's
+  memory-ready path into the ejection read.
+- The 512-word register files map to tiles of fakeregfile_128x64 in synthesis only, and no test has run that
+  variant of cj_rf_1r1w. A gate-level run with the platform's model of the macro would check it.
 - `endpoint_level +scenario=random +bursts=200 +mem_interleave` fails and is listed in
   `dv/expected_fail.txt`. The target side needs the two beats of a read burst back to back, so a memory that
   interleaves read data of different IDs (allowed by AXI4) breaks it. The specification now requires a read
