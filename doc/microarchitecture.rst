@@ -299,8 +299,8 @@ Synthesis and timing
 OpenSTA at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the RTL with read_slang and
 ``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions. The design is
 never flattened. read_slang writes one module per instance, and ``syn/dedup.py`` merges the copies that are
-identical once their children are merged, so each of the 121 distinct modules is mapped once and OpenSTA links
-the hierarchical netlist. The run uses one core and stayed near 2 GB, but it takes well over an hour.
+identical once their children are merged. The 2,756 module instances of cj_dfr come down to 85 distinct
+modules, each mapped once, and OpenSTA links the hierarchical netlist. The run uses one core and stayed near 2 GB, but it takes well over an hour.
 
 =============================================  ============  ==================================================
 Memory                                         Shape         Synthesized as
