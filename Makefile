@@ -17,7 +17,7 @@ export CCACHE_NOHASHDIR := 1
 
 # The check scripts run their work as sub-makes. Under make -j they share its job
 # slots, so make -j8 lint test elab mutants keeps eight jobs busy in all four.
-.PHONY: all lint test test-product elab model mutants clean
+.PHONY: all lint test test-product elab synth model mutants clean
 
 all: lint test elab
 
@@ -32,6 +32,9 @@ test-product:
 
 elab:
 	+@scripts/elab.sh $(BUILD)/elab $(JOBS)
+
+synth:
+	@syn/synth.sh $(BUILD)/synth
 
 model:
 	@scripts/model.sh $(BUILD)/model
