@@ -25,7 +25,7 @@ verilate_and_compile() {
       -f "$list" --Mdir "$dir/obj" -o sim \
     && make -C "$dir/obj" -f Vtb.mk OBJCACHE="$(command -v ccache || true)" \
       OPT_FAST="${CXX_OPT:--O0}" OPT_SLOW="${CXX_OPT:--O0}" \
-      VK_PCH_I_FAST="-include Vtb__pch.h" VK_PCH_I_SLOW="-include Vtb__pch.h"
+      VK_PCH_I_FAST='-include $(VM_PREFIX)__pch.h' VK_PCH_I_SLOW='-include $(VM_PREFIX)__pch.h'
 }
 
 # One line of run.args against its configuration's binary
