@@ -7,8 +7,9 @@ module tb;
   localparam int NumLocalLinks = NumRouters * (NumRouters - 1) / 2;
   localparam int UsedPorts[5] = '{8, 9, 10, 23, 24};
 
-  logic clk;
-  logic rst_n;
+  // Defined from time zero, so that no clock or reset edge reaches the nodes before the first reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle;
   longint max_cycles;
   string scenario;

@@ -223,6 +223,9 @@ module input_env #(
     if ($urandom_range(9) == 0) head.dst.term = LoopTerm;
     head.route.intermediate = GroupWidth'($urandom_range(NumGroups - 1));
     head.route.nonminimal = 1'($urandom_range(1));
+    // Re-evaluated heads wait a cycle in the hold register, which router_level's progressive
+    // scenarios check, so this model sends unmarked heads only
+    head.route.progressive = 1'b0;
     head.age = AgeWidth'($urandom() >> $urandom_range(31));
     head.stamp = '0;
     for (int p = 0; p < 32; p++) begin
