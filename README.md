@@ -24,21 +24,19 @@ that restore AXI order through 512-entry tracking tables, and a management loopb
 ## What works
 
 The router, the endpoints, the register block, the loopback and the top level are written in full at the
-product size, with minimal, Valiant, UGAL-L and progressive routing. Each unit below has passed its own tests
-in `make test`.
+product size, with minimal, Valiant, UGAL-L and progressive routing and clock gates in every router region and
+endpoint section. Each unit below has passed its own tests in `make test`. The four-node group test builds and
+runs at the product size, but only part of its scenarios pass so far (see the known issues).
 
 | Unit | Modules | Tests |
 |---|---|---|
 | Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb | common_fifo, common_skid, common_arb, common_mem |
 | Input port | cj_input_port, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
-| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
-| Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, router_level |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level |
-| Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback |
+| Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, ep_route, router_level |
 | Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
-| Top | cj_dfr, cj_regs, cj_event_counter, cj_loopback | regs, loopback |
+| Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback, group_level |
 
 The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
 findings and their tests are in `doc/design_review.rst`, and the test plan is `doc/test_plan.rst`. Software sees
@@ -99,13 +97,12 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Zero-load hop, receive pins to transmit pins | at most 10 cycles | 7 cycles after the receive cycle for all 15 hop types (8 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
-| Flit for a sleeping port | wake latency + 6 | 33 cycles worst case at a wake latency of 30 | `make test TESTS=router_level` (wake scenario) |
 | Zero-load hop with a progressive re-evaluation | at most 10 cycles | 8 cycles after the receive cycle (9 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
 | Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
 | Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
-| Mutants (deliberate one-line test bugs) | every mutant killed | 25 of 30 killed, 5 survivors listed below | `make mutants` |
+| Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, 3 survivors listed below | `make mutants` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
 
 ## Known issues
@@ -113,141 +110,55 @@ described in the microarchitecture document, section "Synthesis and timing".
 Each line is a feature not built yet, a target not measured or missed, a failing test kept in the suite, or a
 weakness found while testing.
 
-- UGAL-L, Valiant and progressive routing and the congestion estimator (cj_ugal) are not built. Every packet
-  routes minimally, the MODE, UGAL_THRESHOLD and SLEEP_PENALTY registers have no effect, and the NONMINIMAL and
-  PROGRESSIVE counters read zero.
-- The power manager is only partly built. The column buffers, crossbar outputs and endpoint sections have
-  clock gates, but the input ports and allocators do not, and the idle-power run (gate-level activity,
-  report_power at the typical corner) has not been made.
-- The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
-  shift under UGAL-L) are not measured. No testbench instantiates cj_dfr yet, so the top-level assertion that
-  every port is quiet in reset (a_ports_quiet_in_reset) has been linted and elaborated but never simulated.
-- The adaptive routing throughput targets (uniform random at least 75% in each mode, group shift under UGAL-L
-  at least 40%) are not measured, because the group test does not run these modes yet. The estimator, the
-  source decision and the re-evaluation are tested at unit and router level only. No test yet checks a source
-  decision inside cj_dfr, Valiant transit through the remote groups, or the NONMINIMAL and PROGRESSIVE counters
-  as read over APB.
-- The power manager is only partly built. The column buffers and crossbar outputs have clock gates, but the
-  input ports, allocators and endpoints do not, and the idle-power run (gate-level activity, report_power at
-  the typical corner) has not been made.
-- The accepted-throughput targets (75% uniform, 40% group shift under UGAL-L) are not measured, and the group
-  test runs minimal routing only.
-- No scenario of group_level has run to completion, so none of its checks has passed yet. Its build is far
-  over the ten minutes CI aims at. On a machine shared with several other product-size builds, a flat build
-  of the four nodes took 8 minutes in the Verilator front end and then ran out of memory in the C++ compiler
-  (two compile units of 3.4 GB each, 947 MB of generated C++). The test now builds the node once as a
-  hierarchical block (about 115 MB of C++ in 22 compile units plus 64 smaller files), whose front end took
-  10 minutes and whose C++ had not finished after an hour at two jobs. Verilator's hierarchical makefile
-  runs the block's Verilation and compile twice when make runs parallel jobs, so the test's file list sets
-  `--build-jobs 1`.
-- CTRL.ENABLE takes effect one cycle before the APB write that sets it completes, so an AW already waiting is
-  accepted before PREADY. `group_level +scenario=enable` is written to catch this, so it is listed in
-  `dv/expected_fail.txt` although it has not run yet.
-  The other scenarios keep requests off the initiator ports while ENABLE is written.
-- With random initial state and a reset asserted from time zero, the read-address assertion of
-- The router's clock gates are built (cj_power_mgr), but the endpoints have no clock gates of their own yet,
-  and the idle-power run (gate-level activity, report_power at the typical corner) has not been made.
-- The group quiet scenario (`group_level +scenario=quiet`) has not been run yet, because the four-node
-  testbench did not finish building in the time available. The same probes are bound in router_level, whose
-  quiet scenario watches one router.
-- In cj_regs the PREADY and interrupt registers load every cycle, although their values change only on an
-  event, which the interface specification (Idle power) does not allow. The group quiet check watches only
-  the enables of the clock-gate, SRAM and register-file wrappers, so it cannot see them. Registers outside
-  every gate in the router and at the top level were checked by reading the RTL, not by a test.
-- The four-router group test is not finished, so the accepted-throughput targets (75% uniform, 40% group
-  shift under UGAL-L) are not measured. Its first runs found two faults that are still open. CTRL.ENABLE takes
-  effect one cycle before the APB write that sets it completes, so an AW already waiting is accepted before
-  PREADY. With random initial state and a reset asserted from time zero, the read-address assertion of
-  cj_rf_1r1w in an endpoint's ejection buffer fires at the first clock edge, because the wrapper has no reset
-  to qualify its assertions.
-- The first two group_level runs (local with seed 1, remote with seed 2) stopped before any traffic. One hit
-  the cj_rf_1r1w assertion above at the first clock edge, the other hit cj_fifo's a_no_overflow in a crossbar
-  column buffer at time 0, both on random state before the reset had reached the flops. The testbench now
-  holds the node's assertions off until the first reset has been applied, and
-  `group_level +scenario=local +bursts=20 +assert_in_reset` keeps them on from time zero and is listed in
-  `dv/expected_fail.txt`. The rebuild with this change had not finished when this was written.
-- `group_level +scenario=interleave` runs memories that interleave the read data of different IDs and is
-  listed in `dv/expected_fail.txt` (not run yet), for the same reason as `endpoint_level +mem_interleave`
-  below.
-- The group test does not check BELLOW_CONFLICTS, which has no transaction-level reference, nor the sleep
-  counters of the ports inside the node while IDLE_TIME is not 0.
-- The routing and link power runs of `group_level` (`uniform`, `shift`, `groups`, `progressive`, `light`,
-  `zeroload`, `wake`, `lastcredit` and `cancel`) have not been run yet. The product-size group build did not
-  finish on the shared machine before this commit, so the accepted throughput and the wake bound are not
-  measured in the group test and none of these runs has been seen to pass.
-- Seven of those runs are listed in `dv/expected_fail.txt` because no endpoint or router makes an adaptive
-  decision yet. Valiant and progressive decisions are missing (`uniform +mode=1`, `uniform +mode=3`,
-  `groups +groups=3`, `progressive`, `zeroload`), group shift under UGAL-L is then held to the 12.5% of
-  minimal routing (`shift +mode=2`), and the sleep penalty cannot steer light traffic (`light`).
+- GROUP_TEST_STATUS
+- The accepted-throughput targets (uniform random at least 75% in each mode, group shift under UGAL-L at least
+  40%) are not measured yet. The group test's `uniform`, `shift`, `groups`, `progressive`, `light`, `zeroload`,
+  `wake`, `lastcredit` and `cancel` runs measure them and the group-level wake bound, and their status is the
+  one given above.
 - Uniform random traffic under Valiant routing crosses two global links per packet, which in this group (two
   terminals and two global links per router) limits accepted throughput to about 50%. `uniform +mode=1` is
-  therefore expected to miss the 75% target even once Valiant routing is built. This follows from the
-  topology and has not been measured.
+  therefore expected to miss the 75% target. This follows from the topology and has not been measured.
 - In the group test the remote groups send a fixed share of their own traffic through random intermediates
-  (`+spread`, 87% under group shift with adaptive routing, 100% under uniform Valiant traffic, otherwise none)
-  instead of deciding by UGAL on their own link state, and the throughput counts the tested group's
-  terminals only.
-- In the adaptive runs of the group test the per-port flit counts of the reference are left out of the final
-  counter check, because they follow minimal routes. `NONMINIMAL` and `PROGRESSIVE` are compared there with
-  the decisions and diversions that the routing checker sees on the links instead of with zero.
-- The `light` run compares two phases that draw different random traffic, so it asks for a quarter fewer
-  wakes with the high penalty rather than for any reduction.
-- make synth, make pnr, formal (SymbiYosys) and coverage are not set up. Nothing has been synthesized or
-  timed at 384 MHz. Likely long paths are the column drain (sequence match, 8:1 mux, link guard and the age
-  add), the 32-input output pick, the endpoint's response head check and the target's memory-ready path into
-  the ejection read.
+  (`+spread`) instead of deciding by UGAL on their own link state, and the throughput counts the tested
+  group's terminals only. The `light` run compares two phases that draw different random traffic, so it asks
+  for a quarter fewer wakes with the high penalty rather than for any reduction.
+- The group test does not check BELLOW_CONFLICTS, which has no transaction-level reference, nor the sleep
+  counters of the ports inside the node while IDLE_TIME is not 0. In its adaptive runs the per-port flit counts
+  are left out of the final counter check, because the reference follows minimal routes.
+- No timing figure for cj_dfr exists yet. `make synth` runs end to end on single units (cj_credit_mgr alone
+  gives 1,100 cells), but the first full cj_dfr run had not finished after 1.5 hours on a heavily loaded
+  machine, so no path has been fixed. The likely long paths are the column drain (sequence match, 8:1 mux,
+  link guard and the age add), the 32-input VC output pick into the switch grant and the credit draw, route
+  computation's table chain, the progressive decision in the receive-register cycle, the endpoint's response
+  head check and the target's memory-ready path into the ejection read.
+- The 512-word register files map to tiles of fakeregfile_128x64 in synthesis only, and no test has run that
+  variant of cj_rf_1r1w.
+- make pnr, formal (SymbiYosys), coverage and the idle-power run (gate-level activity, report_power at the
+  typical corner) are not set up.
 - Ages are kept as differences of 16-bit time stamps (the router's output port and the endpoint's network
   interface), so a wait of more than 65,535 cycles in one router or one endpoint queue is undercharged and an
-  expired request can still execute. No test waits that long yet.
-  add), the 32-input output pick, the endpoint's response head check, the target's memory-ready path into
-  the ejection read, and the progressive decision that feeds the VC queues and the wake logic in the
-  receive-register cycle.
-- make pnr, formal (SymbiYosys) and coverage are not set up.
-- No timing figure for cj_dfr exists yet. `make synth` runs end to end on single units (cj_credit_mgr alone
-  gives 1,100 cells), but the first full cj_dfr run had not finished after more than 1.5 hours on a heavily
-  loaded machine. Generic synthesis took about 45 minutes, and mapping takes about 5 minutes for each of the
-  eight endpoint target sides, which come out as eight distinct modules. So no path has been fixed, and the likely long paths are still the column drain
-  (sequence match, 8:1 mux, link guard and the age add), the 32-input VC output pick into the switch grant and
-  the credit draw, route computation's table chain, the endpoint's response head check and the target's
-  memory-ready path into the ejection read.
-- The 512-word register files map to tiles of fakeregfile_128x64 in synthesis only, and no test has run that
-  variant of cj_rf_1r1w. A gate-level run with the platform's model of the macro would check it.
-- `endpoint_level +scenario=random +bursts=200 +mem_interleave` fails and is listed in
-  `dv/expected_fail.txt`. The target side needs the two beats of a read burst back to back, so a memory that
-  interleaves read data of different IDs (allowed by AXI4) breaks it. The specification now requires a read
-  data interleaving depth of 1 on the memory ports.
-- `ep_route +groups=9 +routers=4 +phases=10` fails and is listed in `dv/expected_fail.txt`. With its seed the
-  read-address assertion of cj_rf_1r1w in the ejection buffer fires at the first clock edge, the reset fault
-  described above. Its drop-count check, relaxed because two drops in one cycle raise one event, has not been
-  run since that change.
-- Ages are kept as differences of 16-bit time stamps, so a wait of more than 65,535 cycles in one router or
-  one endpoint queue is undercharged.
-- Each endpoint event output is one bit wide, so two events of one kind in one cycle of one endpoint (a DECERR
-  on AW and on AR) count once.
+  expired request can still execute. A saturating scheme needs per-VC counts of buffered heads by stamp epoch,
+  carried into the column buffers, and is not built.
+- In cj_regs the PREADY and interrupt registers load every cycle, although their values change only on an
+  event, which the interface specification (Idle power) does not allow. The quiet checks watch only the
+  enables of the clock-gate, SRAM and register-file wrappers, so they cannot see them. Registers outside every
+  gate in the router and at the top level were checked by reading the RTL, not by a test.
+- An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
+  that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
+- cj_input_port (about 710 lines), cj_ep_track (about 740) and cj_ep_netif (about 790) are over the team's
+  600-line guide for one module, and cj_regs sits just under it at 599.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
 - No test sends a flit that breaks the upstream credit rule, so the input port's credit-rule assertion has
   never been seen to fire.
-- An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
-  that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
+- The input port unit test sends heads without the progressive mark, because its model does not follow the
+  hold register of a re-evaluated head. Re-evaluation is checked in router_level's progressive scenarios.
 - The product-size tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
-- cj_regs is about 720 lines, over the team's 600-line guide for one module.
-- The wall time of `.ci/run` with the parallel scripts has not been measured on an idle machine. The shared
-  8-core machine ran at load averages of 20 to 55 while the parts were timed, which stretched every wall time
-  three to six times over its CPU time. The longest single jobs set the floor. The Verilator lint of `cj_dfr`
-  took 188 s of CPU time (1,029 s wall at a load of about 35) and the group test's front end alone will take
-  more than 5 minutes when it joins `make test`.
-- `make mutants` builds and runs its nine tests again on an unchanged copy of the tree, beside `make test`. When
-  both compile one configuration at the same time ccache saves nothing, so `.ci/run` pays for those builds
-  twice.
-- Five of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
-  `make mutants` from failing on them. M007 (input port empty flag) survived because router_level did not
-  check that link_ready stays low while flits are buffered, and M010 (a head in a receive register keeping its
-  output busy) because no directed test had a head arrive as the idle timer expires. router_level now checks
-  both (every scenario for link ready, the ready and expiry scenarios), but the two mutants have not been run
-  against it yet, so they stay listed. M014, M023 and M028 change a
-  reset value or a bound that no reachable input reaches and are probably equivalent, but none has been proved
-  so. M014 and M023 change a reset value that reaches a module output (pick_spec_o, next_write_word_o) which
-  the user reads only with its valid flag, so a proof must cover the user too. An eqy run of M028 on cj_regs
-  did not get through its partition step in 15 minutes.
+- Three of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
+  `make mutants` from failing on them. M014, M023 and M028 change a reset value or a bound that no reachable
+  input reaches and are probably equivalent, but none has been proved so. M014 and M023 change a reset value
+  that reaches a module output (pick_spec_o, next_write_word_o) which the user reads only with its valid flag,
+  so a proof must cover the user too. An eqy run of M028 on cj_regs did not get through its partition step in
+  15 minutes.
+- CI_STATUS
