@@ -40,7 +40,7 @@ covers it yet.
        after it, giving headless bodies, credit counts above B and old writes landing after new ones.
      - Every link port has a link-up input. While it is low the port discards what it receives and sends
        nothing, and the link layer raises it only once both directions are flushed.
-     - no test yet (group test)
+     - group_level (reset scenario: two group resets under traffic with 200-cycle cables and link flush)
    * - D4
      - high
      - Table full with one ID. A response head passes its generation check, the sweep then times the entry
@@ -54,7 +54,8 @@ covers it yet.
        is released, lands first, and the old write then overwrites it.
      - The head's age counts all waiting from issue. The target executes a request only while its age is
        below ``LIFETIME``, and software sets ``TIMEOUT`` above lifetime plus the worst path time.
-     - ep_target_netif (lifetime drop). The end-to-end case needs the group test.
+     - ep_target_netif (lifetime drop), group_level (overwrite scenario, which still fails on the WAKES counter
+       check, see the README known issues)
    * - D6
      - high
      - Read burst X of ID 1 covers lines e1 and e2, burst Y of ID 2 covers f1, and responses come e1, f1, e2.
@@ -77,7 +78,7 @@ covers it yet.
        waits on itself.
      - The loopback sets the lookahead from the swapped destination, and an assertion checks that input 31
        never routes to port 31.
-     - loopback (swap, VC and lookahead rule). The bulk loopback test needs the group test, not finished yet.
+     - loopback (swap, VC and lookahead rule), group_level (loopback scenario, bulk reads and writes)
    * - D9
      - high
      - Inputs A and B share a row. B's packet owns output VC (X, v) and its body waits for the switch. A's
@@ -93,8 +94,9 @@ covers it yet.
      - Nothing is clocked without an event. Configuration registers load on APB writes, counters on
        increments, idle timers stop in sleep, sleep time comes from a time base and stamps, and column-buffer
        gates sit behind a parent gate per output.
-     - router_smoke (router gate enables low while asleep), group_level (quiet scenario). The idle-power run
-       has not been made.
+     - router_smoke (router gate enables low while asleep), router_level (quiet scenario), endpoint_power.
+       The group quiet scenario cannot bind its probes in the hierarchical build and fails, and the
+       idle-power run has not been made.
    * - D11
      - high
      - A blocked class starves the other. With 13 request flits held in a 16-flit ejection buffer, read
@@ -109,8 +111,8 @@ covers it yet.
        source router 10 to 11 cycles.
      - Allocation is two registered stages. The endpoint makes the source route and UGAL decision before
        injection. A hop is 8 cycles, 9 with a progressive re-evaluation.
-     - router_level (latency and progressive scenarios), group_level (zeroload scenario, the re-evaluated hop,
-       not yet run). The timing run at the slow corner has not been made.
+     - router_level (latency and progressive scenarios), group_level (zeroload scenario, the re-evaluated hop).
+       The timing run at the slow corner has not been made.
    * - D13
      - medium
      - A VC blocked behind a waking output fills one bank while another VC streams through the other, so the

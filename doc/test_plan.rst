@@ -162,9 +162,13 @@ tell which lines time out there, so it takes SLVERR or OKAY for each line. A tim
 but never after a later write of its ID to the same line, and the counters must show every timeout as a
 lifetime drop or a late response.
 
-No scenario of this testbench has run to completion yet, because the build of the four product-size nodes
-has not finished on the shared machine (see the README known issues). The throughput targets, reset of one
-node alone and the routing modes other than minimal are not written yet.
+The local, loopback, hot, apb, enable, errors and reset scenarios pass. The remote and overwrite scenarios
+fail only on the WAKES counters, interleave reads wrong data, and the quiet scenario cannot bind its probes in
+the hierarchical build. These failures, and the reasons for them, are in the README known issues. Reset of one
+node alone is not written yet.
+
+Because the nodes are a hierarchical block, they show an asynchronous reset assertion only from the next clock
+edge, so the quiet-output and link checks skip the first edge of each reset.
 
 Routing and link power in the group test
 ----------------------------------------

@@ -72,9 +72,12 @@ compile runs in the same slots, so `BUILD_JOBS` is no longer used.
 Tests compile their C++ at -O0, which cuts the build of the 512-flit ports from about twenty minutes to one.
 The compiles go through ccache, with the cache in `$(BUILD)/ccache`, so a clean clone with an empty `HOME`
 works. Verilator writes the model in files of about 4,000 statements (`--output-split`), so a mutant recompiles
-only the few files its line changes and takes the rest from the cache. Three tests build at the product size,
+only the few files its line changes and takes the rest from the cache. Three unit and router tests build at the product size,
 which took 10 to 40 minutes to compile with optimized C++, so they are listed in `dv/product_tests.txt` and run
-by `make test-product` instead of `make test`.
+by `make test-product` instead of `make test`. The group test is at the product size too, but it builds the
+node once as a Verilator hierarchical block (`dv/top/group_node.sv`, `dv/top/group_level/group.vlt`) and links
+it four times. Its build took 4.4 to 7.4 minutes on this 8-core machine beside other jobs, so it runs in
+`make test`.
 
 Each mutant's test first runs on an unchanged copy of the tree. The mutant is then applied to a copy of its
 own, built and run with every line of `run.args`. Only a failing run kills it, and the testbench's cycle
@@ -100,6 +103,14 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Zero-load hop with a progressive re-evaluation | at most 10 cycles | 8 cycles after the receive cycle (9 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
 | Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
 | Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
+| Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 8 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
+| Accepted throughput, uniform random, minimal routing | at least 75% | 39.3% (missed) | `make test TESTS=group_level` (uniform +mode=0) |
+| Accepted throughput, uniform random, Valiant | at least 75% | 26.1% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 40.0% (missed) | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, progressive | at least 75% | 41.0% (missed) | `make test TESTS=group_level` (uniform +mode=3) |
+| Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
+| Accepted throughput, group shift, UGAL-L | at least 40% | 2.4% (missed) | `make test TESTS=group_level` (shift +mode=2) |
+| Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, 3 survivors listed below | `make mutants` |
@@ -110,18 +121,51 @@ described in the microarchitecture document, section "Synthesis and timing".
 Each line is a feature not built yet, a target not measured or missed, a failing test kept in the suite, or a
 weakness found while testing.
 
-- GROUP_TEST_STATUS
-- The accepted-throughput targets (uniform random at least 75% in each mode, group shift under UGAL-L at least
-  40%) are not measured yet. The group test's `uniform`, `shift`, `groups`, `progressive`, `light`, `zeroload`,
-  `wake`, `lastcredit` and `cancel` runs measure them and the group-level wake bound, and their status is the
-  one given above.
+- The four-node group test (group_level) builds one group of four product-size cj_dfr nodes and runs in
+  `make test`. Its local, loopback, hot, apb, enable, errors and reset scenarios pass, with the
+  reference model deciding every AXI response, so DR3 (group reset under traffic with 200-cycle cables and
+  link flush, then an APB, AXI and link access in the first cycle after reset), DR7, DR8, the ENABLE race and
+  the timeout, late-response, lifetime and route-drop counters are checked at the top. The runs listed in
+  `dv/expected_fail.txt` fail for the reasons in the next lines.
+- The WAKES counter reads one or two less than the link models count in the group test, which fails
+  `group_level +scenario=remote`, `overwrite`, `quiet`, `progressive`, `lastcredit`, `light`, `wake` and
+  `cancel` on that check alone or beside the reasons given below. The register block counts a fall of sleep request only when the
+  acknowledge was already high in the cycle before, while the testbench also counts a fall in the cycle where
+  the acknowledge rises. The specification (Event counters) does not settle that case, so it must be made
+  exact and one side changed.
+- `group_level +scenario=wake` also reads FLITS_IN of several ports below the reference (for example 115
+  against 126 on terminal port 0 of router 0), which has not been traced. Its wake-bound measurement passes
+  the testbench's own check, but it reports a worst head at wake latency + 7 cycles with a wake latency of 4
+  and a one-cycle cable, against wake latency + 4 and + 5 at latencies 16, 40 and 100. The testbench counts
+  from another reference point than router_level, and the two have not been reconciled with the requirement
+  of wake latency + 6.
+- `group_level +scenario=interleave` reads wrong data (4 errors, for example ID 65 of master 4 reading 0x05
+  where only 0x21 is allowed) when the memories interleave the read data of different IDs. The same case
+  passes in endpoint_level and ep_target_netif, so the fault may be in the new group memory model or in the
+  target side under the group's traffic. It has not been found yet.
+- The group quiet check (`group_level +scenario=quiet`) cannot run in the hierarchical build. Its probes are
+  bound inside the node, which Verilator compiles as a separate model, so they never reach the testbench's
+  package and the check fails with "no probe is bound". router_level's quiet scenario, with the same probes,
+  passes for one router, and endpoint_power checks the endpoints.
+- In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
+  the group test leaves the first edge of each reset unchecked. `group_level +scenario=local +bursts=20
+  +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
+  random state of that first edge and is listed in `dv/expected_fail.txt`.
+- The accepted-throughput targets are missed. In the group test uniform random traffic reaches 39.3%
+  (minimal), 26.1% (Valiant), 40.0% (UGAL-L) and 41.0% (progressive) against 75%, and group shift under UGAL-L
+  reaches 2.4% against 40%, below the 8.3% of minimal routing. These are first measurements. Whether the
+  limit lies in the router, in the endpoints' injection or in the behavioral remote groups has not been
+  analysed, and UGAL-L doing worse than minimal under group shift points at the decision or at the remote
+  groups' transit. The `uniform` and `shift +mode=2` runs are listed in `dv/expected_fail.txt`.
 - Uniform random traffic under Valiant routing crosses two global links per packet, which in this group (two
   terminals and two global links per router) limits accepted throughput to about 50%. `uniform +mode=1` is
   therefore expected to miss the 75% target. This follows from the topology and has not been measured.
 - In the group test the remote groups send a fixed share of their own traffic through random intermediates
   (`+spread`) instead of deciding by UGAL on their own link state, and the throughput counts the tested
   group's terminals only. The `light` run compares two phases that draw different random traffic, so it asks
-  for a quarter fewer wakes with the high penalty rather than for any reduction.
+  for a quarter fewer wakes with the high penalty rather than for any reduction. It measured 512 wakes with
+  SLEEP_PENALTY 1023 against 554 with 0, so light UGAL-L traffic does not yet consolidate onto awake links as
+  the requirements ask.
 - The group test does not check BELLOW_CONFLICTS, which has no transaction-level reference, nor the sleep
   counters of the ports inside the node while IDLE_TIME is not 0. In its adaptive runs the per-port flit counts
   are left out of the final counter check, because the reference follows minimal routes.
@@ -162,3 +206,6 @@ weakness found while testing.
   so a proof must cover the user too. An eqy run of M028 on cj_regs did not get through its partition step in
   15 minutes.
 - CI_STATUS
+- `make mutants` builds and runs its tests again on an unchanged copy of the tree, beside `make test`. When
+  both compile one configuration at the same time ccache saves nothing, so `.ci/run` pays for those builds
+  twice.
