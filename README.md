@@ -205,7 +205,10 @@ weakness found while testing.
   that reaches a module output (pick_spec_o, next_write_word_o) which the user reads only with its valid flag,
   so a proof must cover the user too. An eqy run of M028 on cj_regs did not get through its partition step in
   15 minutes.
-- CI_STATUS
+- `.ci/run` took 35 minutes of wall time (187 minutes of CPU time) on this 8-core machine from a clean clone
+  with an empty HOME, with another group-test build sharing the machine for its first half. That misses the
+  ten-minute aim. The group test's 26 runs (several of them 4 to 5 minutes each) and the mutants' rebuilds take
+  most of it.
 - `make mutants` builds and runs its tests again on an unchanged copy of the tree, beside `make test`. When
   both compile one configuration at the same time ccache saves nothing, so `.ci/run` pays for those builds
   twice.
