@@ -618,7 +618,10 @@ Offset                         Counter
 =============================  ==============================================================================
 
 Sleep cycles are added when the acknowledge falls, so a read during a sleep does not include the current
-one. A sleep request cancelled before its acknowledge is not a wake.
+one. Both sleep counters are taken at the node's pins. A wake is counted in cycle c when
+``link_sleep_req_o[p]`` is high in cycle c - 1 and low in cycle c while ``link_sleep_ack_i[p]`` is high in
+cycle c. An acknowledge that rises in the same cycle as the request falls therefore makes a wake, and a request
+that falls while the acknowledge is low in that cycle is a cancelled sleep and not a wake.
 
 Interrupts
 ~~~~~~~~~~
