@@ -6,7 +6,7 @@ source "$(dirname "$0")/jobs.sh"
 
 # One build; prints its result
 elab_one() {
-  local out=$1 list=$2 top=$3
+  local out=$1 list=$2 top=$3 TIMEFORMAT='%R %U %S'
   local log=$out/$top.log
   if [ ! -f "$list" ]; then
     echo "FAIL elab $top (no file list $list)" | tee "$out/$top.result"
@@ -17,10 +17,10 @@ elab_one() {
   # clock gate as its latch model. Assertions and the clocking blocks that go with
   # them are skipped because read_slang cannot synthesize concurrent SVA. Hierarchy
   # is kept so the clock-gate latch can be told apart by its module name.
-  yosys -q -l "$log" -p "read_slang --best-effort-hierarchy --unroll-limit=100000 -U SYNTHESIS --ignore-assertions --ignore-timing -f $list --top $top; \
+  { time yosys -q -l "$log" -p "read_slang --best-effort-hierarchy --unroll-limit=100000 -U SYNTHESIS --ignore-assertions --ignore-timing -f $list --top $top; \
       hierarchy -check -top $top; proc; \
       select -assert-none t:\$*latch* cj_clock_gate*/* %d; \
-      flatten; opt_clean; check -assert" > /dev/null 2>&1 || true
+      flatten; opt_clean; check -assert" > /dev/null 2>&1 || true; } 2> "$out/$top.time"
 
   # Every step must have run, and neither slang nor the check may report anything
   if grep -q 'Build succeeded: 0 errors, 0 warnings' "$log" && grep -q 'Executing CHECK pass' "$log" \

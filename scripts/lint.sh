@@ -7,12 +7,14 @@ source "$(dirname "$0")/jobs.sh"
 
 # One tool on one build; prints its result and any message but the Verilator report
 lint_one() {
-  local out=$1 tool=$2 list=$3 top=$4 status=0
+  local out=$1 tool=$2 list=$3 top=$4 status=0 TIMEFORMAT='%R %U %S'
   local log=$out/$top.$tool.log
-  case $tool in
-    verilator) verilator --lint-only -Wall --timing -f "$list" --top-module "$top" --Mdir "$out/$top.obj" > "$log" 2>&1 || status=$? ;;
-    slang) slang --error-limit=50 -f "$list" --top "$top" -q > "$log" 2>&1 || status=$? ;;
-  esac
+  {
+    time case $tool in
+      verilator) verilator --lint-only -Wall --timing -f "$list" --top-module "$top" --Mdir "$out/$top.obj" > "$log" 2>&1 || status=$? ;;
+      slang) slang --error-limit=50 -f "$list" --top "$top" -q > "$log" 2>&1 || status=$? ;;
+    esac
+  } 2> "$out/$top.$tool.time"
   rm -rf "$out/$top.obj"
   {
     if [ "$status" -eq 0 ]; then

@@ -118,7 +118,7 @@ draw() {
 # One mutant in its own copy of the tree; prints the result line. Its test must have
 # passed on the unchanged tree first, or a kill would mean nothing.
 run_one() {
-  local out=$1 id=$2 file line old new test
+  local out=$1 id=$2 file line old new test TIMEFORMAT='%R %U %S'
   IFS=$'\t' read -r _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local copy=$out/trees/$id result
   rm -rf "$copy" "$out/runs/$id"
@@ -139,7 +139,7 @@ run_one() {
     else
       # A build error or a wall-clock time-out is never a kill. Only a failing run,
       # which includes the testbench's cycle watchdog, kills the mutant.
-      (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true
+      { time (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true; } 2> "$out/times/$id"
       if grep -q '(build' "$out/$id.log"; then
         result="no-build"
       elif grep -q 'wall-clock timeout' "$out/$id.log"; then
@@ -159,8 +159,8 @@ run_one() {
 
 # The unchanged tree against one test
 run_base() {
-  local out=$1 test=$2
-  (cd "$out/tree" && scripts/run_tests.sh "$out/base/$test" 1 1 "$test" > "$out/base/$test.log" 2>&1) || true
+  local out=$1 test=$2 TIMEFORMAT='%R %U %S'
+  { time (cd "$out/tree" && scripts/run_tests.sh "$out/base/$test" 1 1 "$test" > "$out/base/$test.log" 2>&1) || true; } 2> "$out/times/base-$test"
 }
 
 run() {
@@ -170,8 +170,8 @@ run() {
   out=$(cd "$out" && pwd)
   local root
   root=$(pwd)
-  rm -rf "$out/tree" "$out/trees" "$out/runs" "$out/base" "$out/results"
-  mkdir -p "$out/tree" "$out/trees" "$out/base" "$out/results"
+  rm -rf "$out/tree" "$out/trees" "$out/runs" "$out/base" "$out/results" "$out/times"
+  mkdir -p "$out/tree" "$out/trees" "$out/base" "$out/results" "$out/times"
   # Build folders stay out of the copy, or every mutant would copy them again
   tar -C "$root" --exclude='./build*' --exclude=./.git --exclude="./$(dirname "${out#"$root"/}")" -cf - . \
     | tar -C "$out/tree" -xf -

@@ -11,6 +11,13 @@ build_config() {
   local dir=$1 list=$2 TIMEFORMAT='%R %U %S'
   rm -rf "$dir/obj" "$dir/built"
   mkdir -p "$dir"
+
+  # Hierarchical builds take several GB, so checkouts that share a machine can queue
+  # them on one lock file. The lock is held until the build's last process exits.
+  if [ -n "${BUILD_LOCK:-}" ] && grep -q -- '--hierarchical' "$list"; then
+    exec 9> "$BUILD_LOCK"
+    flock 9
+  fi
   { time verilate_and_compile "$dir" "$list" > "$dir/build.log" 2>&1; } 2> "$dir/time" && mv "$dir/time" "$dir/built"
 }
 
