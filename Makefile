@@ -24,8 +24,16 @@ all: lint test elab
 lint:
 	+@scripts/lint.sh $(BUILD)/lint $(JOBS)
 
+# Asked for together, the mutants run inside make test's scheduler and take its
+# builds and results as their baseline instead of building and running them again
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+ifneq ($(filter mutants,$(MAKECMDGOALS)),)
+MUTANTS_IN_TEST := $(BUILD)/mutants
+endif
+endif
+
 test:
-	+@scripts/run_tests.sh $(BUILD)/tests $(JOBS) $(SEED) $(TESTS)
+	+@MUTANTS=$(MUTANTS_IN_TEST) scripts/run_tests.sh $(BUILD)/tests $(JOBS) $(SEED) $(TESTS)
 
 test-product:
 	@scripts/run_tests.sh $(BUILD)/tests 2 $(SEED) $(PRODUCT_TESTS)
@@ -40,7 +48,11 @@ model:
 	@scripts/model.sh $(BUILD)/model
 
 mutants:
-	+@scripts/mutants.sh run $(BUILD)/mutants $(JOBS)
+ifdef MUTANTS_IN_TEST
+	@echo "mutants: run and reported by make test"
+else
+	+@scripts/mutants.sh run $(BUILD)/mutants $(JOBS) $(SEED)
+endif
 
 clean:
 	rm -rf $(BUILD)

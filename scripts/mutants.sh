@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # One-line RTL faults: draw rows into dv/mutants.tsv, or run every row against its test
 #   scripts/mutants.sh draw N FILE_GLOB...
-#   scripts/mutants.sh run [build-folder [jobs]]
+#   scripts/mutants.sh run [build-folder [jobs [seed]]]
 set -euo pipefail
 # shellcheck source=scripts/jobs.sh
 source "$(dirname "$0")/jobs.sh"
@@ -115,42 +115,36 @@ draw() {
   rm -f "$pool" "$pool.drawn"
 }
 
-# One mutant in its own copy of the tree; prints the result line. Its test must have
-# passed on the unchanged tree first, or a kill would mean nothing.
+# One mutant in its own copy of the tree, built and run with every line of its test
 run_one() {
-  local out=$1 id=$2 file line old new test TIMEFORMAT='%R %U %S'
+  local out=$1 id=$2 seed=$3 file line old new test TIMEFORMAT='%R %U %S'
   IFS=$'\t' read -r _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   local copy=$out/trees/$id result
   rm -rf "$copy" "$out/runs/$id"
-  if ! grep -q '^PASS' "$out/base/$test/summary.txt" 2> /dev/null \
-      || grep -q '^FAIL' "$out/base/$test/summary.txt"; then
-    result="baseline-fail"
+  cp -r "$out/tree" "$copy"
+  if ! OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
+      if ($. == $ENV{LINE}) {
+        my ($indent, $body) = /^(\s*)(.*?)\s*$/;
+        (my $code = $body) =~ s/\s*\/\/.*$//;
+        $code eq $ENV{OLD} or exit 3;
+        $_ = $indent . $ENV{NEW} . "\n";
+      }
+      print;' "$copy/$file"; then
+    result="line-gone"
   else
-    cp -r "$out/tree" "$copy"
-    if ! OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
-        if ($. == $ENV{LINE}) {
-          my ($indent, $body) = /^(\s*)(.*?)\s*$/;
-          (my $code = $body) =~ s/\s*\/\/.*$//;
-          $code eq $ENV{OLD} or exit 3;
-          $_ = $indent . $ENV{NEW} . "\n";
-        }
-        print;' "$copy/$file"; then
-      result="line-gone"
+    # A build error or a wall-clock time-out is never a kill. Only a failing run,
+    # which includes the testbench's cycle watchdog, kills the mutant.
+    { time (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 "$seed" "$test" > "$out/$id.log" 2>&1) || true; } 2> "$out/times/$id"
+    if grep -q '(build' "$out/$id.log"; then
+      result="no-build"
+    elif grep -q 'wall-clock timeout' "$out/$id.log"; then
+      result="timeout"
+    elif grep -q '^FAIL' "$out/$id.log"; then
+      result="killed"
+    elif grep -q '^PASS' "$out/$id.log"; then
+      result="survived"
     else
-      # A build error or a wall-clock time-out is never a kill. Only a failing run,
-      # which includes the testbench's cycle watchdog, kills the mutant.
-      { time (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 1 "$test" > "$out/$id.log" 2>&1) || true; } 2> "$out/times/$id"
-      if grep -q '(build' "$out/$id.log"; then
-        result="no-build"
-      elif grep -q 'wall-clock timeout' "$out/$id.log"; then
-        result="timeout"
-      elif grep -q '^FAIL' "$out/$id.log"; then
-        result="killed"
-      elif grep -q '^PASS' "$out/$id.log"; then
-        result="survived"
-      else
-        result="no-run"
-      fi
+      result="no-run"
     fi
   fi
   rm -rf "$copy" "$out/runs/$id"
@@ -159,53 +153,80 @@ run_one() {
 
 # The unchanged tree against one test
 run_base() {
-  local out=$1 test=$2 TIMEFORMAT='%R %U %S'
-  { time (cd "$out/tree" && scripts/run_tests.sh "$out/base/$test" 1 1 "$test" > "$out/base/$test.log" 2>&1) || true; } 2> "$out/times/base-$test"
+  local out=$1 test=$2 seed=$3 TIMEFORMAT='%R %U %S'
+  { time (cd "$out/tree" && scripts/run_tests.sh "$out/base/$test" 1 "$seed" "$test" > "$out/base/$test.log" 2>&1) || true; } 2> "$out/times/base-$test"
 }
 
-run() {
-  local out=${1:-build/mutants} jobs=${2:-$(nproc)}
-  [ -f "$table" ] || { echo "mutants: no $table"; exit 1; }
-  mkdir -p "$out"
-  out=$(cd "$out" && pwd)
-  local root
+# Fresh copy of the tree for the mutants. Build folders stay out of it, or every
+# mutant would copy them again.
+prepare() {
+  local out=$1 root
   root=$(pwd)
   rm -rf "$out/tree" "$out/trees" "$out/runs" "$out/base" "$out/results" "$out/times"
   mkdir -p "$out/tree" "$out/trees" "$out/base" "$out/results" "$out/times"
-  # Build folders stay out of the copy, or every mutant would copy them again
   tar -C "$root" --exclude='./build*' --exclude=./.git --exclude="./$(dirname "${out#"$root"/}")" -cf - . \
     | tar -C "$out/tree" -xf -
+}
 
-  # Each test runs once on the unchanged tree, then its mutants follow in any free slot.
-  # Mutants of the largest builds go first. The shared compiler cache holds the unchanged
-  # objects, so a mutant recompiles only the C++ files its line changes.
-  local rows tests test dir makefile=$out/mutants.mk
-  declare -A cost
+# Writes the mutant jobs as a makefile. Each test first runs on the unchanged tree, and
+# its mutants follow once that build is done, so the shared compiler cache holds the
+# unchanged objects and a mutant recompiles only the C++ files its line changes. A test
+# that make test runs in the same make (test_out and the tests after it) is not run again.
+# Its mutants wait for make test's build and take its results as their baseline.
+plan() {
+  local out=$1 seed=$2 test_out=${3:-}
+  shift 3
+  local tested=" $* " rows tests test dir key makefile=$out/mutants.mk
+  declare -A cost after
   rows=$(awk -F'\t' '/^M[0-9]+\t/ { print $1 "\t" $6 }' "$table")
   tests=$(cut -f2 <<< "$rows" | sort -u)
+  : > "$out/base.txt"
   for test in $tests; do
     dir=$(dirname "$(find dv -path "*/$test/test.f" | head -n 1)")
     cost[$test]=0
     [ -f "$dir/test.f" ] && cost[$test]=$(list_bytes "$dir/test.f")
+    if [ -n "$test_out" ] && [[ $tested == *" $test "* ]] && [ -f "$dir/test.f" ]; then
+      key=$(sha1sum < "$dir/test.f" | cut -c1-12)
+      after[$test]=$test_out/builds/$key/stamp
+      printf '%s\t%s\n' "$test" "$test_out/summary.txt" >> "$out/base.txt"
+    else
+      after[$test]=base-$test
+      printf '%s\t%s\n' "$test" "$out/base/$test/summary.txt" >> "$out/base.txt"
+    fi
   done
   {
     printf '.PHONY: all\nall: '
-    for test in $tests; do echo "${cost[$test]} base-$test"; done | sort -rn | cut -d' ' -f2 | tr '\n' ' '
+    for test in $tests; do
+      [ "${after[$test]}" = "base-$test" ] || continue
+      echo "${cost[$test]} base-$test"
+    done | sort -rn | cut -d' ' -f2 | tr '\n' ' '
     while IFS=$'\t' read -r id test; do echo "${cost[$test]} $id"; done <<< "$rows" \
       | sort -k1,1rn -k2,2 | cut -d' ' -f2 | tr '\n' ' '
     echo
     for test in $tests; do
-      printf '.PHONY: base-%s\nbase-%s:\n\t+@scripts/mutants.sh --base %s %s\n' "$test" "$test" "$out" "$test"
+      [ "${after[$test]}" = "base-$test" ] || continue
+      printf '.PHONY: base-%s\nbase-%s:\n\t+@scripts/mutants.sh --base %s %s %s\n' "$test" "$test" "$out" "$test" "$seed"
     done
     while IFS=$'\t' read -r id test; do
-      printf '.PHONY: %s\n%s: base-%s\n\t+@scripts/mutants.sh --one %s %s\n' "$id" "$id" "$test" "$out" "$id"
+      printf '.PHONY: %s\n%s: %s\n\t+@scripts/mutants.sh --one %s %s %s\n' "$id" "$id" "${after[$test]}" "$out" "$id" "$seed"
     done <<< "$rows"
   } > "$makefile"
-  run_jobs "$makefile" "$jobs"
-  local id
+}
+
+# Results of every row. A mutant counts only if its test passed on the unchanged tree,
+# or a kill would mean nothing.
+report() {
+  local out=$1 id test summary
+  declare -A base
+  while IFS=$'\t' read -r test summary; do base[$test]=$summary; done < "$out/base.txt"
   while IFS=$'\t' read -r id test; do
-    cat "$out/results/$id" 2> /dev/null || printf 'no-run\t%s\t-\t%s\n' "$id" "$test"
-  done <<< "$rows" > "$out/results.txt"
+    summary=${base[$test]:-}
+    if ! grep -Eq "^PASS $test( |$)" "$summary" 2> /dev/null || grep -Eq "^FAIL $test( |$)" "$summary"; then
+      printf 'baseline-fail\t%s\t-\t%s\n' "$id" "$test"
+    else
+      cat "$out/results/$id" 2> /dev/null || printf 'no-run\t%s\t-\t%s\n' "$id" "$test"
+    fi
+  done < <(awk -F'\t' '/^M[0-9]+\t/ { print $1 "\t" $6 }' "$table") > "$out/results.txt"
 
   # Survivors already in the known-issues list are reported but do not fail the run
   local known=dv/mutant_survivors.txt listed=0
@@ -230,6 +251,17 @@ run() {
   [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
 }
 
+run() {
+  local out=${1:-build/mutants} jobs=${2:-$(nproc)} seed=${3:-1}
+  [ -f "$table" ] || { echo "mutants: no $table"; exit 1; }
+  mkdir -p "$out"
+  out=$(cd "$out" && pwd)
+  prepare "$out"
+  plan "$out" "$seed" ""
+  run_jobs "$out/mutants.mk" "$jobs"
+  report "$out"
+}
+
 case ${1:-} in
   --one)
     shift
@@ -247,6 +279,18 @@ case ${1:-} in
   run)
     shift
     run "$@"
+    ;;
+  plan)
+    shift
+    [ -f "$table" ] || { echo "mutants: no $table"; exit 1; }
+    out=$(mkdir -p "$1" && cd "$1" && pwd)
+    shift
+    prepare "$out"
+    plan "$out" "$@"
+    ;;
+  report)
+    shift
+    report "$@"
     ;;
   *)
     run "$@"

@@ -91,6 +91,8 @@ esac
 out=$1; jobs=$2; seed=$3; shift 3
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
+mutants=${MUTANTS:-}
+unset MUTANTS
 rm -f "$out"/*/result* "$out"/*/time* "$out/summary.txt"
 
 # Tests with equal test.f files share one build, named after the list's hash
@@ -107,8 +109,14 @@ for name in "$@"; do
   [ -n "${cost_of[$key]:-}" ] || cost_of[$key]="$(list_bytes "$dir/test.f") $dir/test.f"
 done
 
-# Largest builds first, then every run in test order, so long builds start at once
-# and runs fill the slots while they compile
+# Largest builds first, then the runs of the largest builds, so the long group build and
+# its runs start at once and the small runs fill the slots around them
+order=$(for index in $(seq 1 $#); do
+  name=${!index}
+  [ -n "${config_of[$name]:-}" ] || continue
+  cost=${cost_of[${config_of[$name]}]}
+  echo "${cost%% *} $index $name"
+done | sort -k1,1rn -k2,2n | cut -d' ' -f3)
 makefile=$out/tests.mk
 {
   echo ".PHONY: all"
@@ -116,8 +124,7 @@ makefile=$out/tests.mk
   for key in "${!cost_of[@]}"; do
     echo "${cost_of[$key]%% *} $key"
   done | sort -rn | while read -r _ key; do printf ' %s' "$out/builds/$key/stamp"; done
-  for name in "$@"; do
-    [ -n "${config_of[$name]:-}" ] || continue
+  for name in $order; do
     count=$(run_lines "$name" | wc -l)
     for ((index = 0; index < count; index++)); do printf ' run-%s-%d' "$name" "$index"; done
   done
@@ -126,8 +133,7 @@ makefile=$out/tests.mk
     printf '%s:\n\t+@scripts/run_tests.sh --build %s %s\n\ttouch $@\n' \
       "$out/builds/$key/stamp" "$out/builds/$key" "${cost_of[$key]#* }"
   done
-  for name in "$@"; do
-    [ -n "${config_of[$name]:-}" ] || continue
+  for name in $order; do
     count=$(run_lines "$name" | wc -l)
     for ((index = 0; index < count; index++)); do
       printf '.PHONY: run-%s-%d\nrun-%s-%d: %s\n\t@scripts/run_tests.sh --run %s %s %s %d %s\n' \
@@ -135,6 +141,13 @@ makefile=$out/tests.mk
         "$out" "$out/builds/${config_of[$name]}" "$name" "$index" "$seed"
     done
   done
+
+  # The mutants join this make after every test run, and take these builds and results
+  # as their baseline
+  if [ -n "$mutants" ]; then
+    scripts/mutants.sh plan "$mutants" "$seed" "$out" $order > /dev/null || exit 1
+    echo "include $(cd "$mutants" && pwd)/mutants.mk"
+  fi
 } > "$makefile"
 rm -f "$out"/builds/*/stamp
 
@@ -164,4 +177,10 @@ if [ -f dv/expected_fail.txt ]; then
 fi
 [ "$expected_fail" -gt 0 ] && echo "$expected_fail runs failed as listed in dv/expected_fail.txt"
 echo "$passed passed, $((failed - expected_fail)) failed"
-[ "$passed" -gt 0 ] && [ "$((failed - expected_fail))" -eq 0 ]
+status=0
+[ "$passed" -gt 0 ] && [ "$((failed - expected_fail))" -eq 0 ] || status=1
+if [ -n "$mutants" ]; then
+  scripts/mutants.sh report "$mutants" || status=1
+fi
+exit "$status"
+
