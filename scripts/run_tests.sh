@@ -25,14 +25,15 @@ build_config() {
 # The model headers are included as text rather than precompiled, because gcc writes a
 # different precompiled header every time and ccache would then miss on every file.
 verilate_and_compile() {
-  local dir=$1 list=$2
+  local dir=$1 list=$2 makeflags
+  makeflags=$(sed -n 's/^-MAKEFLAGS[[:space:]]\+//p' "$list")
   verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O2 --top-module tb \
       --output-split 4000 --output-split-cfuncs 4000 --output-groups 0 \
       -f "$list" --Mdir "$dir/obj" -o sim \
     && make -C "$dir/obj" -f Vtb.mk OBJCACHE="$(command -v ccache || true)" \
       OPT_FAST="${CXX_OPT:--O0}" OPT_SLOW="${CXX_OPT:--O0}" \
-      VK_PCH_I_FAST='-include $(VM_PREFIX)__pch.h' VK_PCH_I_SLOW='-include $(VM_PREFIX)__pch.h'
+      VK_PCH_I_FAST='-include $(VM_PREFIX)__pch.h' VK_PCH_I_SLOW='-include $(VM_PREFIX)__pch.h' $makeflags
 }
 
 # One line of run.args against its configuration's binary
@@ -183,4 +184,3 @@ if [ -n "$mutants" ]; then
   scripts/mutants.sh report "$mutants" || status=1
 fi
 exit "$status"
-
