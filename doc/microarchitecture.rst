@@ -333,8 +333,9 @@ A sweep pointer visits one entry per cycle, 512 cycles for the whole table, and 
 epoch with an epoch counter. An entry found old enough completes with SLVERR and is freed. That is where the
 timeout window of TIMEOUT to TIMEOUT + 1024 cycles comes from.
 
-When a response head is accepted and its incarnation and generation match a waiting entry, the entry is
-marked receiving. The sweep skips receiving entries, so a response is never split between two owners. If the
+The sweep and the response check sit together in cj_ep_check, below cj_ep_track, because they are the
+two ways out of the waiting state and must settle their race in one place. When a response head is accepted
+and its incarnation and generation match a waiting entry, the entry is marked receiving. The sweep skips receiving entries, so a response is never split between two owners. If the
 head is accepted in the cycle the sweep visits its entry, the head wins. A packet that ends in a poisoned
 tail puts its entry back to waiting, and it times out in the normal way.
 

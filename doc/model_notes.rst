@@ -42,7 +42,7 @@ Pipeline model
 
 The model has three entries, one ID and direction, one-line bursts and five allocations, with two
 responses in flight and a ready queue of three. One rule is one clock cycle. The stages are those of
-``cj_ep_track``:
+``cj_ep_track`` and of ``cj_ep_check`` below it, which holds the response check and the sweep:
 
 - A0 allocates from the free FIFO or the never-used counter, writes the generation file and reads
   the list tail. A1 appends the entry to its list.

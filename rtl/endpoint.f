@@ -6,6 +6,7 @@ rtl/endpoint/cj_ep_ring.sv
 rtl/endpoint/cj_ep_split.sv
 rtl/endpoint/cj_ep_request.sv
 rtl/endpoint/cj_ep_lines.sv
+rtl/endpoint/cj_ep_check.sv
 rtl/endpoint/cj_ep_track.sv
 rtl/endpoint/cj_ep_reorder.sv
 rtl/endpoint/cj_ep_initiator.sv

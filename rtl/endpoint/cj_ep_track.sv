@@ -11,9 +11,7 @@ module cj_ep_track #(
 ) (
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // timeout and incarnation only
     input  cj_pkg::router_cfg_t                                           cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // allocation
     input  logic                                                          alloc_valid_i,
     output logic                                                          alloc_ready_o,
@@ -59,12 +57,9 @@ module cj_ep_track #(
 
   localparam int unsigned ListWidth = 1 + AxiIdWidth;
   localparam int unsigned Lists = 2 ** ListWidth;
-  localparam int unsigned EpochWidth = 20 - IndexWidth + 1;
-  localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Entries - 1);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [ListWidth-1:0] list_t;
-  typedef logic [EpochWidth-1:0] epoch_t;
 
   typedef enum logic [1:0] {
     EntryFree      = 2'd0,
@@ -166,45 +161,10 @@ module cj_ep_track #(
   assign empty_o = in_use_q == '0;
 
   // Per-entry files written at allocation
-  epoch_t                         epoch_q;
-  epoch_t                         epoch_read;
-  logic           [TagGenWidth:0] check_read;
-  complete_info_t                 complete_info_read;
-  index_t                         list_tail_read;
-  logic                           sweep_read;
-  index_t                         sweep_ptr_q;
-  logic                           head_check;
-  index_t                         rx_index;
-  logic                           c0_read;
-  index_t                         c0_index;
-
-  cj_rf_1r1w #(
-      .Depth(Entries),
-      .Width(TagGenWidth + 1)
-  ) u_check (
-      .clk_i  (clk_i),
-      .we_i   (alloc_fire),
-      .waddr_i(alloc_index),
-      .wdata_i({alloc_line_i.write, alloc_generation_o}),
-      .re_i   (head_check),
-      .raddr_i(rx_index),
-      .rdata_o(check_read),
-      .rst_ni (rst_ni)
-  );
-
-  cj_rf_1r1w #(
-      .Depth(Entries),
-      .Width(EpochWidth)
-  ) u_epoch (
-      .clk_i  (clk_i),
-      .we_i   (alloc_fire),
-      .waddr_i(alloc_index),
-      .wdata_i(epoch_q),
-      .re_i   (sweep_read),
-      .raddr_i(sweep_ptr_q),
-      .rdata_o(epoch_read),
-      .rst_ni (rst_ni)
-  );
+  complete_info_t complete_info_read;
+  index_t         list_tail_read;
+  logic           c0_read;
+  index_t         c0_index;
 
   cj_rf_1r1w #(
       .Depth(Entries),
@@ -219,9 +179,8 @@ module cj_ep_track #(
       .re_i(c0_read),
       .raddr_i(c0_index),
       .rdata_o(complete_info_read),
-      .rst_ni (rst_ni)
+      .rst_ni(rst_ni)
   );
-
 
   // ------------------------------------------------------------------
   // List append (A1)
@@ -287,152 +246,57 @@ module cj_ep_track #(
       || (d0_retire && d0_was_tail && d0_index == a1_tail && d0_list == a1_list_q);
 
   // ------------------------------------------------------------------
-  // Response check (R0 receive register, R1 decision)
+  // Response check and timeout sweep
 
-  logic                        r1_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the check reads the tag, kind and response of a head
-  flit_t                       r1_flit_q;
-  head_t                       r1_head;
-  head_t                       rx_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                        r1_word_q;
-  logic                        rx_word_q;
-  logic                        packet_accept_q;
-  index_t                      packet_index_q;
-  resp_e                       packet_resp_q;
-  logic                        last_alloc_valid_q;
-  index_t                      last_alloc_index_q;
-  logic        [TagGenWidth:0] last_alloc_check_q;
-  logic        [TagGenWidth:0] check_value;
-  logic                        r1_in_range;
-  logic                        head_accept;
-  logic                        head_reject;
-  index_t                      r1_index;
-  completion_t                 tail_completion;
-  logic                        tail_poisoned;
+  logic        [Entries-1:0] waiting;
+  logic                      accept_valid;
+  index_t                    accept_index;
+  logic                      accept_whole;
+  completion_t               tail_completion;
+  logic                      tail_poisoned;
+  index_t                    poison_index;
+  logic                      sweep_fire;
+  index_t                    sweep_index;
+  logic                      check_active;
 
-  assign rx_head = head_t'(rx_flit_i.data);
-  assign rx_index = IndexWidth'(rx_head.tag.index);
-  assign head_check = rx_flit_i.valid && rx_flit_i.head;
-  assign r1_head = head_t'(r1_flit_q.data);
-  assign r1_index = IndexWidth'(r1_head.tag.index);
-  assign r1_in_range = 32'(r1_head.tag.index) < Entries;
-
-  // An allocation in the cycle of the generation read is seen through a bypass
-  assign check_value = (last_alloc_valid_q && last_alloc_index_q == r1_index) ? last_alloc_check_q
-                                                                              : check_read;
-
-  assign head_accept = r1_valid_q && r1_flit_q.head && !r1_flit_q.poison && r1_in_range
-      && r1_head.tag.incarnation == cfg_i.incarnation
-      && check_value == {r1_head.kind == KindWriteResp, r1_head.tag.generation}
-      && (r1_head.kind == KindReadResp || r1_head.kind == KindWriteResp)
-      && state_q[r1_index] == EntryWaiting;
-  assign head_reject = r1_valid_q && r1_flit_q.head && !head_accept;
-
-  always_comb begin
-    tail_completion = '0;
-    tail_poisoned   = 1'b0;
-    if (r1_valid_q && r1_flit_q.tail) begin
-      if (r1_flit_q.head) begin
-        tail_completion.valid = head_accept;
-        tail_completion.index = r1_index;
-        tail_completion.resp  = r1_head.resp;
-      end else if (packet_accept_q) begin
-        tail_completion.valid = !r1_flit_q.poison;
-        tail_poisoned         = r1_flit_q.poison;
-        tail_completion.index = packet_index_q;
-        tail_completion.resp  = packet_resp_q;
-      end
-    end
+  for (genvar i = 0; i < Entries; i++) begin : g_waiting
+    assign waiting[i] = state_q[i] == EntryWaiting;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_valid_q         <= 1'b0;
-      r1_word_q          <= 1'b0;
-      rx_word_q          <= 1'b0;
-      packet_accept_q    <= 1'b0;
-      packet_index_q     <= '0;
-      packet_resp_q      <= RespOkay;
-      last_alloc_valid_q <= 1'b0;
-      last_alloc_index_q <= '0;
-      last_alloc_check_q <= '0;
-    end else begin
-      r1_valid_q <= rx_flit_i.valid;
-      if (rx_flit_i.valid) begin
-        r1_word_q <= rx_flit_i.head ? 1'b0 : rx_word_q;
-        rx_word_q <= rx_flit_i.head ? 1'b0 : rx_word_q + 1'b1;
-      end
-      if (r1_valid_q && r1_flit_q.head) begin
-        packet_accept_q <= head_accept && !r1_flit_q.tail;
-        packet_index_q  <= r1_index;
-        packet_resp_q   <= r1_head.resp;
-      end else if (r1_valid_q && r1_flit_q.tail) begin
-        packet_accept_q <= 1'b0;
-      end
-      last_alloc_valid_q <= alloc_fire;
-      if (alloc_fire) begin
-        last_alloc_index_q <= alloc_index;
-        last_alloc_check_q <= {alloc_line_i.write, alloc_generation_o};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rx_flit_i.valid) begin
-      r1_flit_q <= rx_flit_i;
-    end
-  end
-
-  assign next_write_valid_o = rx_flit_i.valid && !rx_flit_i.head;
-  assign next_write_index_o = (r1_valid_q && r1_flit_q.head) ? r1_index : packet_index_q;
-  assign next_write_word_o = rx_word_q;
-  assign write_valid_o = r1_valid_q && !r1_flit_q.head && !r1_flit_q.poison && packet_accept_q;
-  assign write_index_o = packet_index_q;
-  assign write_word_o = r1_word_q;
-  assign write_data_o = r1_flit_q.data;
-  assign event_late_o = head_reject;
-
-  // ------------------------------------------------------------------
-  // Timeout sweep (S0 epoch read, S1 decision)
-
-  logic   s1_valid_q;
-  index_t s1_index_q;
-  logic   sweep_due;
-  logic   sweep_blocked;
-  logic   sweep_fire;
-  epoch_t timeout_epochs;
-
-  assign timeout_epochs = EpochWidth'(cfg_i.timeout >> IndexWidth);
-
-  // A head accepted in this cycle keeps its entry, so a response is never split between two owners
-  // One extra epoch keeps the earliest timeout at or after the programmed count
-  assign sweep_due = s1_valid_q && state_q[s1_index_q] == EntryWaiting && cfg_i.timeout != '0
-      && (epoch_q - epoch_read) > timeout_epochs + 1'b1
-      && !(head_accept && r1_index == s1_index_q);
-  assign sweep_blocked = sweep_due && (tail_completion.valid || decerr_valid_q);
-  assign sweep_fire = sweep_due && !sweep_blocked;
-  assign sweep_read = !empty_o && !sweep_blocked;
-
-  // The sweep and the epoch stop while the table is empty
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s1_index_q  <= '0;
-      sweep_ptr_q <= '0;
-      epoch_q     <= '0;
-    end else if (empty_o) begin
-      s1_valid_q <= 1'b0;
-    end else if (sweep_read) begin
-      // An allocation overwrites the epoch in the cycle we read it, so skip that visit
-      s1_valid_q  <= !(alloc_fire && alloc_index == sweep_ptr_q);
-      s1_index_q  <= sweep_ptr_q;
-      sweep_ptr_q <= (sweep_ptr_q == LastIndex) ? '0 : sweep_ptr_q + 1'b1;
-      if (sweep_ptr_q == LastIndex) begin
-        epoch_q <= epoch_q + 1'b1;
-      end
-    end
-  end
+  cj_ep_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .alloc_valid_i     (alloc_fire),
+      .alloc_index_i     (alloc_index),
+      .alloc_write_i     (alloc_line_i.write),
+      .alloc_generation_i(alloc_generation_o),
+      .waiting_i         (waiting),
+      .empty_i           (empty_o),
+      .decerr_pending_i  (decerr_valid_q),
+      .rx_flit_i         (rx_flit_i),
+      .next_write_valid_o(next_write_valid_o),
+      .next_write_index_o(next_write_index_o),
+      .next_write_word_o (next_write_word_o),
+      .write_valid_o     (write_valid_o),
+      .write_index_o     (write_index_o),
+      .write_word_o      (write_word_o),
+      .write_data_o      (write_data_o),
+      .accept_valid_o    (accept_valid),
+      .accept_index_o    (accept_index),
+      .accept_whole_o    (accept_whole),
+      .done_valid_o      (tail_completion.valid),
+      .done_index_o      (tail_completion.index),
+      .done_resp_o       (tail_completion.resp),
+      .poison_valid_o    (tail_poisoned),
+      .poison_index_o    (poison_index),
+      .sweep_valid_o     (sweep_fire),
+      .sweep_index_o     (sweep_index),
+      .late_o            (event_late_o),
+      .active_o          (check_active)
+  );
 
   assign event_timeout_o = sweep_fire;
 
@@ -464,7 +328,7 @@ module cj_ep_track #(
     end else if (decerr_valid_q) begin
       c0 = '{valid: 1'b1, index: decerr_index_q, resp: RespDecerr};
     end else begin
-      c0 = '{valid: sweep_fire, index: s1_index_q, resp: RespSlverr};
+      c0 = '{valid: sweep_fire, index: sweep_index, resp: RespSlverr};
     end
   end
 
@@ -666,17 +530,17 @@ module cj_ep_track #(
       end
 
       // response check and timeout
-      if (head_accept) begin
-        state_q[r1_index] <= r1_flit_q.tail ? EntryDone : EntryReceiving;
+      if (accept_valid) begin
+        state_q[accept_index] <= accept_whole ? EntryDone : EntryReceiving;
       end
-      if (tail_completion.valid && !r1_flit_q.head) begin
+      if (tail_completion.valid) begin
         state_q[tail_completion.index] <= EntryDone;
       end
       if (tail_poisoned) begin
-        state_q[packet_index_q] <= EntryWaiting;
+        state_q[poison_index] <= EntryWaiting;
       end
       if (sweep_fire) begin
-        state_q[s1_index_q] <= EntryDone;
+        state_q[sweep_index] <= EntryDone;
       end
 
       // burst complete
@@ -703,8 +567,7 @@ module cj_ep_track #(
   end
 
   // Work in flight that changes state with no new input. An empty table does not sweep.
-  assign active_o = !empty_o || a1_valid_q || a1_last_valid_q || last_alloc_valid_q || r1_valid_q
-      || s1_valid_q || c1_valid_q || c2_valid_q || c3_valid_q || decerr_valid_q || d1_valid_q
+  assign active_o = !empty_o || a1_valid_q || a1_last_valid_q || check_active || c1_valid_q || c2_valid_q || c3_valid_q || decerr_valid_q || d1_valid_q
       || free_ring_busy || lines_busy;
 
 `ifndef SYNTHESIS
@@ -719,7 +582,7 @@ module cj_ep_track #(
   a_ready_once :
   assert property (!(c2_push && d1_push && c2_write_q == d1_write_q));
   a_receiving_not_swept :
-  assert property (sweep_fire |-> state_q[s1_index_q] == EntryWaiting);
+  assert property (sweep_fire |-> state_q[sweep_index] == EntryWaiting);
   a_write_to_receiving :
   assert property (write_valid_o |-> state_q[write_index_o] == EntryReceiving);
   a_completion_dropped :
@@ -728,10 +591,6 @@ module cj_ep_track #(
   assert property (in_use_q <= (IndexWidth + 1)'(Entries));
 
   // Register files are enabled only for an access whose result is taken
-  a_check_read_used :
-  assert property (head_check |=> r1_valid_q && r1_flit_q.head);
-  a_epoch_read_in_use :
-  assert property (sweep_read |-> in_use_q != '0);
   a_info_read_used :
   assert property (c0_read |=> c1_valid_q);
   a_tail_read_used :
