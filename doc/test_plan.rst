@@ -318,5 +318,6 @@ target             lifetime drop, target table full, memory SLVERR and DECERR, o
 AXI                INCR, WRAP and FIXED, narrow and unaligned bursts, WRAP touching one line twice, exclusive
                    access, each DECERR cause
 registers          each PSLVERR cause, ``INT_STATUS`` clear meeting an event, access in the first cycle after reset,
-                   configuration unchanged until the cycle after PREADY
+                   configuration unchanged until the cycle after PREADY, sleep acknowledge rising in the cycle
+                   the request falls, cancelled sleep
 =================  ========================================================================================

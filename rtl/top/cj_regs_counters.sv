@@ -83,7 +83,9 @@ module cj_regs_counters #(
 
       assign sleep_start = sleep_ack_i[p] && !sleep_ack_q;
       assign sleep_end = !sleep_ack_i[p] && sleep_ack_q;
-      assign wake = sleep_req_q && !sleep_req_i[p] && sleep_ack_q;
+      // The acknowledge is taken in the cycle of the fall, so one that rises as the request
+      // falls makes a wake
+      assign wake = sleep_req_q && !sleep_req_i[p] && sleep_ack_i[p];
 
       // We keep count minus the base at the start of a sleep, so the end of the sleep costs
       // one add instead of a subtract followed by an add.

@@ -386,9 +386,13 @@ module tb;
   // Event sources
   // Each cycle the driver picks the pulses for the next cycle and adds them to the model. The
   // sleep handshake of every port follows the link rules: the acknowledge rises only while the
-  // request is high and stays high at least one cycle after the request falls.
+  // request is high, or in the cycle the request falls, and stays high at least one cycle after
+  // the request falls. A test can take the handshake levels over with manual_sleep.
   logic events_on = 1'b0;
   logic sleep_drain = 1'b0;
+  logic manual_sleep = 1'b0;
+  logic [NumPorts-1:0] manual_req = '0;
+  logic [NumPorts-1:0] manual_ack = '0;
   logic [4:0] single_event;
   int unsigned event_percent = 20;
 
@@ -466,9 +470,17 @@ module tb;
         model_port[p][1] += 32'(flit_out[p]);
         next_req[p] = sleep_req[p];
         next_ack[p] = sleep_ack[p];
-        if (sleep_req[p] && !sleep_ack[p]) begin
+        if (manual_sleep) begin
+          next_req[p] = manual_req[p];
+          next_ack[p] = manual_ack[p];
+        end else if (sleep_req[p] && !sleep_ack[p]) begin
           if (sleep_drain || $urandom % 8 == 0) next_req[p] = 1'b0;
           else if (events_on && $urandom % 3 == 0) next_ack[p] = 1'b1;
+          // The acknowledge may rise in the very cycle the request falls
+          if (events_on && !sleep_drain && $urandom % 4 == 0) begin
+            next_req[p] = 1'b0;
+            next_ack[p] = 1'b1;
+          end
         end else if (sleep_req[p] && sleep_ack[p]) begin
           if (sleep_drain || $urandom % 6 == 0) next_req[p] = 1'b0;
         end else if (!sleep_req[p] && sleep_ack[p]) begin
@@ -476,7 +488,8 @@ module tb;
         end else if (events_on && !sleep_drain && $urandom % 10 == 0) begin
           next_req[p] = 1'b1;
         end
-        if (sleep_req[p] && !next_req[p] && sleep_ack[p]) model_port[p][3] += 1;
+        // A wake is a fall of the request with the acknowledge high in the cycle of the fall
+        if (sleep_req[p] && !next_req[p] && next_ack[p]) model_port[p][3] += 1;
         if (next_ack[p]) sleep_run[p]++;
         if (sleep_ack[p] && !next_ack[p]) begin
           model_port[p][2] += sleep_run[p];
@@ -713,6 +726,53 @@ module tb;
     check(model_router[3] < base && model_router[2] < base, "wrap test carried the counts over");
   endtask
 
+  // WAKES at the edges of the rule: an acknowledge that rises in the cycle the request falls
+  // makes a wake, a request that falls while the acknowledge stays low does not. Each step
+  // gives the request and acknowledge levels of one cycle.
+  task automatic test_wake_rule();
+    int unsigned ports[3];
+    logic [31:0] wakes_before[3];
+    logic [31:0] sleep_before[3];
+    logic [31:0] rdata;
+    logic error;
+    logic [1:0] steps[$] = '{
+        2'b10, 2'b10, 2'b01, 2'b01, 2'b00,  // acknowledge rises as the request falls: a wake
+        2'b10, 2'b10, 2'b00, 2'b00,  // cancelled sleep: no wake
+        2'b10, 2'b11, 2'b11, 2'b01, 2'b00,  // ordinary sleep and wake
+        2'b10, 2'b00, 2'b10, 2'b01, 2'b01, 2'b01, 2'b00  // cancel, then the corner again
+    };
+    quiesce();
+    ports[0] = 8 + $urandom % 15;
+    ports[1] = 23 + $urandom % 8;
+    ports[2] = $urandom % 8;
+    foreach (ports[i]) begin
+      apb_access(1'b0, 12'h60C + 12'(16 * ports[i]), '0, wakes_before[i], error);
+      apb_access(1'b0, 12'h608 + 12'(16 * ports[i]), '0, sleep_before[i], error);
+    end
+    manual_req   = '0;
+    manual_ack   = '0;
+    manual_sleep = 1'b1;
+    foreach (steps[n]) begin
+      foreach (ports[i]) begin
+        manual_req[ports[i]] = steps[n][1];
+        manual_ack[ports[i]] = steps[n][0];
+      end
+      @(negedge clk);
+    end
+    apb_idle(2);
+    manual_sleep = 1'b0;
+    foreach (ports[i]) begin
+      apb_access(1'b0, 12'h60C + 12'(16 * ports[i]), '0, rdata, error);
+      check(rdata == wakes_before[i] + 3, $sformatf(
+            "port %0d: WAKES went from %0d to %0d, expected three wakes", ports[i], wakes_before[i], rdata));
+      apb_access(1'b0, 12'h608 + 12'(16 * ports[i]), '0, rdata, error);
+      check(rdata == sleep_before[i] + 8, $sformatf(
+            "port %0d: SLEEP_CYCLES went from %0d to %0d, expected 8 more", ports[i], sleep_before[i],
+            rdata));
+    end
+    read_counters();
+  endtask
+
   task automatic test_interrupts();
     logic [4:0] mask;
     quiesce();
@@ -793,6 +853,7 @@ module tb;
     test_counters(3000, 20);
     test_counters(2000, 70);
     test_wrap();
+    test_wake_rule();
     test_interrupts();
     test_counters(1500, 10);
     check_all_registers();

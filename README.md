@@ -127,12 +127,12 @@ weakness found while testing.
   link flush, then an APB, AXI and link access in the first cycle after reset), DR7, DR8, the ENABLE race and
   the timeout, late-response, lifetime and route-drop counters are checked at the top. The runs listed in
   `dv/expected_fail.txt` fail for the reasons in the next lines.
-- The WAKES counter reads one or two less than the link models count in the group test, which fails
-  `group_level +scenario=remote`, `overwrite`, `quiet`, `progressive`, `lastcredit`, `light`, `wake` and
-  `cancel` on that check alone or beside the reasons given below. The register block counts a fall of sleep request only when the
-  acknowledge was already high in the cycle before, while the testbench also counts a fall in the cycle where
-  the acknowledge rises. The specification (Event counters) does not settle that case, so it must be made
-  exact and one side changed.
+- `group_level +scenario=remote`, `overwrite`, `quiet`, `progressive`, `lastcredit`, `light`, `wake` and
+  `cancel` failed on the WAKES check, alone or beside the reasons given below, because the register block
+  counted a fall of sleep request only when the acknowledge had been high in the cycle before. The register
+  block now follows the cycle rule of the specification (Event counters) and the regs test checks its corner
+  cases. The group test's link models are being brought to the same rule separately, and these runs have
+  not been repeated since.
 - `group_level +scenario=wake` also reads FLITS_IN of several ports below the reference (for example 115
   against 126 on terminal port 0 of router 0), which has not been traced. Its wake-bound measurement passes
   the testbench's own check, but it reports a worst head at wake latency + 7 cycles with a wake latency of 4
