@@ -441,7 +441,9 @@ twice. Only terminals of the same router can reach it.
 
 cj_regs decodes APB, holds the configuration and drives ``router_cfg_t`` to the router and endpoints. It
 accepts routing-state writes only while ``ENABLE`` is 0 and the drained status is high. The access is checked
-in its second cycle and written at the edge that completes it, together with PREADY. The event counters, the
+in its second cycle and written at the edge that completes it, together with PREADY. PREADY, the write
+strobe and the interrupt registers load only when their value changes, like every other register of the
+block. The event counters, the
 sleep time base and the interrupt sources sit in cj_regs_counters below it. An endpoint reports route drops
 with one bit per class, because its request and response staging can each drop a head in the same cycle.
 

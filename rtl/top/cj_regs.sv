@@ -259,11 +259,14 @@ module cj_regs #(
   // The write lands at the edge that completes the access, so a new ENABLE or mode is seen from
   // the cycle after PREADY and never by a transfer that completes together with the write.
   logic write_ok_q;
+  logic write_ok_load;
+
+  assign write_ok_load = write_ok_q != write_allowed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ok_q <= 1'b0;
-    end else begin
+    end else if (write_ok_load) begin
       write_ok_q <= write_allowed;
     end
   end
@@ -418,8 +421,10 @@ module cj_regs #(
   logic [IntBits-1:0] int_clear;
   logic [IntBits-1:0] int_status_d;
   logic [IntBits-1:0] int_mask_d;
+  logic               irq_d;
   logic               irq_q;
-
+  logic               int_status_load;
+  logic               irq_load;
 
   assign int_clear = write_control(
       write_ok, region_q, index_q, RegIntStatus
@@ -428,16 +433,21 @@ module cj_regs #(
   assign int_mask_d = write_control(
       write_ok, region_q, index_q, RegIntMask
   ) ? wdata[IntBits-1:0] : int_mask_q;
+  assign irq_d = |(int_status_d & int_mask_d);
+  assign int_status_load = int_status_q != int_status_d;
+  assign irq_load = irq_q != irq_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       int_status_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      if (int_status_q != int_status_d) begin
+      if (int_status_load) begin
         int_status_q <= int_status_d;
       end
-      irq_q <= |(int_status_d & int_mask_d);
+      if (irq_load) begin
+        irq_q <= irq_d;
+      end
     end
   end
 
@@ -510,12 +520,18 @@ module cj_regs #(
   end
 
   // Response
+  logic pready_load;
+
+  assign pready_load = pready_q != (state_q == StateAccess);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
-      pready_q <= state_q == StateAccess;
+      if (pready_load) begin
+        pready_q <= state_q == StateAccess;
+      end
       if (state_q == StateAccess) begin
         pslverr_q <= refused;
       end

@@ -773,6 +773,38 @@ module tb;
     read_counters();
   endtask
 
+  // Idle window: with no APB access and no event, PREADY, the interrupt registers and the write
+  // strobe must not load, whatever level they hold. Every port sleeps, which only the sleep-time
+  // base may follow.
+  task automatic test_idle_loads();
+    int unsigned loads = 0;
+    quiesce();
+    reg_write(12'h040, 32'h1F);
+    single_event = 5'b00110;
+    apb_idle(4);
+    check(irq, "irq_o high before the idle window");
+    manual_req   = '1;
+    manual_ack   = '0;
+    manual_sleep = 1'b1;
+    apb_idle(2);
+    manual_ack = '1;
+    apb_idle(4);
+    repeat (500) begin
+      @(negedge clk);
+      if (dut.pready_load || dut.irq_load || dut.int_status_load || dut.write_ok_load) loads++;
+    end
+    check(loads == 0, $sformatf("%0d register loads in an idle window of 500 cycles", loads));
+    manual_req = '0;
+    apb_idle(2);
+    manual_ack = '0;
+    apb_idle(2);
+    manual_sleep = 1'b0;
+    read_counters();
+    check_irq();
+    reg_write(12'h03C, 32'h1F);
+    check_irq();
+  endtask
+
   task automatic test_interrupts();
     logic [4:0] mask;
     quiesce();
@@ -854,6 +886,7 @@ module tb;
     test_counters(2000, 70);
     test_wrap();
     test_wake_rule();
+    test_idle_loads();
     test_interrupts();
     test_counters(1500, 10);
     check_all_registers();

@@ -183,14 +183,15 @@ weakness found while testing.
   interface), so a wait of more than 65,535 cycles in one router or one endpoint queue is undercharged and an
   expired request can still execute. A saturating scheme needs per-VC counts of buffered heads by stamp epoch,
   carried into the column buffers, and is not built.
-- In cj_regs the PREADY and interrupt registers load every cycle, although their values change only on an
-  event, which the interface specification (Idle power) does not allow. The quiet checks watch only the
-  enables of the clock-gate, SRAM and register-file wrappers, so they cannot see them. Registers outside every
-  gate in the router and at the top level were checked by reading the RTL, not by a test.
+- The quiet checks watch only the enables of the clock-gate, SRAM and register-file wrappers. Registers
+  outside every gate in the router and at the top level were checked by reading the RTL, not by a test,
+  except PREADY, the interrupt registers and the write strobe of cj_regs, whose load enables the regs test
+  watches in an idle window.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
 - cj_input_port (about 710 lines) and cj_ep_netif (about 790) are over the team's 600-line guide for one
-  module, and cj_regs sits just under it at 599.
+  module. cj_ep_track is at 600 lines, and cj_regs has 615, of which about 520 are logic without comments
+  and assertions.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
