@@ -410,8 +410,8 @@ A few cases needed thought:
 * WVALID does not wake the request side. WREADY is high only while a burst is open, and an open burst keeps
   the section busy, so a W beat that leads its AW simply waits.
 * The split, the reorder buffer and the target side raise their ready flags in the first cycle after reset,
-  which takes one clock edge. The parents hold every gate open during reset and for one cycle after it,
-  using a start flop on the free-running clock. The gates are open in reset for the same reason as the
+  which takes one clock edge. Every gate is held open during reset and for one cycle after it, using one
+  start flop on the free-running clock that cj_endpoint keeps and hands to the initiator. The gates are open in reset for the same reason as the
   column-buffer gates, so that a reset held from time zero reaches the flops in simulation.
 * The bellow of the reorder data memory can keep a write for one cycle after the last data flit, with
   nothing else pending. A write can only sit in the bellow if the cycle before had a write or a read. A read

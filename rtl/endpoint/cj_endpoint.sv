@@ -44,6 +44,7 @@ module cj_endpoint #(
   logic  target_active;
   logic  target_clk;
   logic  netif_clk;
+  logic  started_q;
 
   // Initiator side
   cj_ep_initiator #(
@@ -65,7 +66,8 @@ module cj_endpoint #(
       .event_timeout_o(event_timeout_o),
       .event_late_o   (event_late_o),
       .event_decerr_o (event_decerr_o),
-      .drained_o      (initiator_drained)
+      .drained_o      (initiator_drained),
+      .started_i      (started_q)
   );
 
   // Target side
@@ -120,8 +122,8 @@ module cj_endpoint #(
 
   // Section clock gates
   // As in the initiator, each enable is the section's work plus the valids that start new work.
-  // The network interface counts as busy until every credit is home.
-  logic started_q;
+  // The network interface counts as busy until every credit is home. The start flop marks the
+  // first cycle after reset for every gate of the endpoint, the initiator's included.
   logic target_enable;
   logic netif_enable;
 

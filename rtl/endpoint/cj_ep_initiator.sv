@@ -20,7 +20,8 @@ module cj_ep_initiator #(
     output logic                                        event_timeout_o,
     output logic                                        event_late_o,
     output logic                                        event_decerr_o,
-    output logic                                        drained_o
+    output logic                                        drained_o,
+    input  logic                                        started_i
 );
 
   import cj_pkg::*;
@@ -178,25 +179,17 @@ module cj_ep_initiator #(
   // Section clock gates
   // Each enable is the section's own work plus the valids that start new work, in the cycle they
   // are presented, so the edge that takes a transfer is never gated. The gates stay open through
-  // reset and the first cycle after it, which lets the ready flags of every section come up.
-  logic started_q;
+  // reset and the first cycle after it, which lets the ready flags of every section come up. The
+  // start flop that marks that first cycle is the parent's.
   logic request_enable;
   logic track_enable;
   logic reorder_enable;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-    end else if (!started_q) begin
-      started_q <= 1'b1;
-    end
-  end
-
-  assign request_enable = !rst_ni || !started_q || !request_idle || axi_req_i.aw_valid
+  assign request_enable = !rst_ni || !started_i || !request_idle || axi_req_i.aw_valid
       || axi_req_i.ar_valid || release_valid;
-  assign track_enable = !rst_ni || !started_q || track_active || alloc_valid || rx_flit.valid
+  assign track_enable = !rst_ni || !started_i || track_active || alloc_valid || rx_flit.valid
       || ready_pop != '0 || line_read != '0 || free_valid != '0;
-  assign reorder_enable = !rst_ni || !started_q || reorder_active || resp_flit_i.valid
+  assign reorder_enable = !rst_ni || !started_i || reorder_active || resp_flit_i.valid
       || write_valid || ready_valid != '0 || (axi_resp_o.r_valid && axi_req_i.r_ready)
       || (axi_resp_o.b_valid && axi_req_i.b_ready);
 

@@ -46,6 +46,13 @@ module tb;
   logic event_late;
   logic event_decerr;
   logic drained;
+  logic started;
+
+  // The start flop that cj_endpoint keeps for its sections
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started <= 1'b0;
+    else started <= 1'b1;
+  end
 
   cj_ep_initiator #(
       .Cfg(Cfg)
@@ -64,7 +71,8 @@ module tb;
       .event_timeout_o(event_timeout),
       .event_late_o   (event_late),
       .event_decerr_o (event_decerr),
-      .drained_o      (drained)
+      .drained_o      (drained),
+      .started_i      (started)
   );
 
   initial clk = 1'b0;
