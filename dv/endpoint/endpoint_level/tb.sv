@@ -5,6 +5,7 @@ module tb;
   import cj_pkg::*;
   import ep_ref_pkg::*;
   import ep_bfm_pkg::*;
+  import ep_bench_pkg::*;
 
   logic clk;
   logic rst_ni;
@@ -18,8 +19,7 @@ module tb;
   flit_t rx_flit[NumEndpoints];
   credit_t rx_credit[NumEndpoints];
   logic drained[NumEndpoints];
-  logic [6:0] events[NumEndpoints];
-  int event_count[NumEndpoints][6];
+  logic [NumEventPins-1:0] events[NumEndpoints];
 
   for (genvar e = 0; e < NumEndpoints; e++) begin : g_endpoint
     cj_endpoint #(
@@ -47,7 +47,7 @@ module tb;
     );
   end
 
-  ep_memory_ref memref;
+  ep_bench bench;
   ep_network net;
   ep_master masters[NumEndpoints];
   ep_memory memories[NumEndpoints];
@@ -62,43 +62,6 @@ module tb;
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
-
-  function automatic router_cfg_t initial_cfg();
-    router_cfg_t value;
-    value = '0;
-    value.group_id = OwnGroup;
-    value.router_id = OwnRouter;
-    value.num_groups = (GroupWidth + 1)'(GroupCount);
-    value.num_routers = (RouterWidth + 1)'(RouterCount);
-    for (int p = 0; p < 32; p++) begin
-      if (p < 8) value.port[p].role = RoleTerminal;
-      else if (p < 23) begin
-        value.port[p].role = RoleLocal;
-        value.port[p].neighbour = LinkWidth'(p - 8);
-      end else if (p < 31) begin
-        value.port[p].role = RoleGlobal;
-        value.port[p].neighbour = LinkWidth'(p - 23);
-      end else value.port[p].role = RoleLoopback;
-    end
-    for (int a = 0; a < MaxRouters; a++) for (int b = 0; b < MaxRouters; b++) value.localport[a][b] = PortWidth'(8 + b);
-    for (int j = 0; j < MaxLinks; j++) begin
-      value.owner[j].router = RouterWidth'(j % RouterCount);
-      value.owner[j].port   = PortWidth'(23 + (j / RouterCount) % 8);
-    end
-    value.class_cap_local[0] = CountWidth'(43);
-    value.class_cap_local[1] = CountWidth'(43);
-    value.class_cap_global[0] = CountWidth'(379);
-    value.class_cap_global[1] = CountWidth'(379);
-    value.mode[0] = ModeMinimal;
-    value.mode[1] = ModeMinimal;
-    value.sleep_penalty = CountWidth'(32);
-    value.wake_latency = 16'd64;
-    value.lifetime = 16'h4000;
-    value.timeout = 20'h10000;
-    value.incarnation = 8'h31;
-    value.enable = 1'b1;
-    return value;
-  endfunction
 
   // Outputs that must be low while in reset
   function automatic void check_reset_outputs();
@@ -117,27 +80,14 @@ module tb;
   always @(posedge clk) begin
     now = now + 1;
     if (models_ready) begin
-      net.now = now;
-      net.cfg = cfg;
-      for (int e = 0; e < NumEndpoints; e++) begin
-        masters[e].now  = now;
-        memories[e].now = now;
-      end
+      bench.set_time(now, cfg);
       if (!rst_ni) begin
         check_reset_outputs();
-        if (!was_in_reset) begin
-          for (int e = 0; e < NumEndpoints; e++) begin
-            masters[e].reset();
-            memories[e].reset();
-          end
-          net.reset();
-        end
+        if (!was_in_reset) bench.reset();
         was_in_reset = 1;
       end else begin
         was_in_reset = 0;
-        for (int e = 0; e < NumEndpoints; e++)
-        for (int k = 0; k < 6; k++) if (events[e][k] === 1'b1) event_count[e][k]++;
-        if (events[e][6] === 1'b1) event_count[e][5]++;
+        bench.count_events(events);
 
         // Initiator ports stop taking requests while ENABLE is low
         if (!cfg.enable) enable_low_cycles++;
@@ -147,10 +97,7 @@ module tb;
                                         (slv_req[e].ar_valid && slv_resp[e].ar_ready)))
           fail($sformatf("endpoint %0d accepted a request with ENABLE low", e));
 
-        for (int e = 0; e < NumEndpoints; e++) masters[e].step(slv_resp[e]);
-        for (int e = 0; e < NumEndpoints; e++) net.receive(e, tx_flit[e]);
-        for (int e = 0; e < NumEndpoints; e++) memories[e].step(mst_req[e]);
-        net.step(rx_credit);
+        bench.step(slv_resp, tx_flit, mst_req, rx_credit);
       end
       for (int e = 0; e < NumEndpoints; e++) begin
         slv_req[e]   <= masters[e].req;
@@ -184,11 +131,6 @@ module tb;
                net.out_used[e]);
     end
     $display("network: %0d held, %0d requests in flight", net.held.size(), net.inflight.size());
-  endfunction
-
-  function automatic bit all_idle();
-    for (int e = 0; e < NumEndpoints; e++) if (!masters[e].idle() || !memories[e].idle()) return 0;
-    return net.quiet();
   endfunction
 
   function automatic string line_states(ep_burst burst);
@@ -239,7 +181,7 @@ module tb;
   endfunction
 
   task automatic wait_idle(longint limit);
-    while (!all_idle()) begin
+    while (!bench.all_idle()) begin
       @(posedge clk);
       if (limit > 0 && now % 256 == 0) check_progress(limit);
     end
@@ -487,17 +429,14 @@ module tb;
     was_in_reset = 0;
     enable_low_cycles = 0;
     reset_count = 0;
-    for (int e = 0; e < NumEndpoints; e++) for (int k = 0; k < 6; k++) event_count[e][k] = 0;
-    cfg = initial_cfg();
+    cfg = bench_cfg();
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     void'($value$plusargs("print_limit=%d", print_limit));
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
-    memref = new();
-    net = new();
-    for (int e = 0; e < NumEndpoints; e++) begin
-      memories[e] = new(e, net);
-      masters[e]  = new(e, memref, net);
-    end
+    bench = new();
+    net = bench.net;
+    masters = bench.masters;
+    memories = bench.memories;
     for (int e = 0; e < NumEndpoints; e++) begin
       slv_req[e]   = '0;
       mst_resp[e]  = '0;
@@ -518,47 +457,10 @@ module tb;
       @(posedge clk);
       quiet_cycles++;
     end
-    if (!net.credits_home()) fail($sformatf("credits not home: in %p out %p", net.in_used, net.out_used));
-    for (int e = 0; e < NumEndpoints; e++) begin
-      if (net.expected[e].size() != 0)
-        fail($sformatf("endpoint %0d: %0d issued line requests never sent", e, net.expected[e].size()));
-      if (net.delivered[e].size() != 0)
-        fail($sformatf("endpoint %0d: %0d delivered requests never executed", e, net.delivered[e].size()));
-      if (drained[e] !== 1'b1) fail($sformatf("endpoint %0d: drained_o low when idle", e));
-    end
-    if (net.inflight.size() != 0) fail($sformatf("%0d requests never answered", net.inflight.size()));
-
-    // Event pulses against what the models saw
-    for (int e = 0; e < NumEndpoints; e++) begin
-      if (event_count[e][4] != 0 || event_count[e][5] != 0)
-        fail($sformatf("endpoint %0d: %0d lifetime drops, %0d route drops", e, event_count[e][4], event_count[e][5]));
-      if (reset_count == 0) begin
-        if (event_count[e][0] != net.total_requests[e])
-          fail($sformatf(
-               "endpoint %0d: %0d request events for %0d line requests", e, event_count[e][0], net.total_requests[e]));
-        if (event_count[e][3] != masters[e].decerr_done)
-          fail($sformatf(
-               "endpoint %0d: %0d decode error events for %0d DECERR bursts",
-               e,
-               event_count[e][3],
-               masters[e].decerr_done
-               ));
-        if (event_count[e][2] < net.late_must[e] || event_count[e][2] > net.late_must[e] + net.late_may[e])
-          fail($sformatf(
-               "endpoint %0d: %0d late events, expected %0d to %0d",
-               e,
-               event_count[e][2],
-               net.late_must[e],
-               net.late_must[e] + net.late_may[e]
-               ));
-        if (event_count[e][1] < net.timeout_must[e] || (cfg.timeout == 0 && event_count[e][1] != 0))
-          fail($sformatf(
-               "endpoint %0d: %0d timeout events, at least %0d expected", e, event_count[e][1], net.timeout_must[e]));
-      end else if (event_count[e][2] < net.late_must[e]) begin
-        fail($sformatf("endpoint %0d: %0d late events, at least %0d expected", e, event_count[e][2], net.late_must[e]));
-      end
-      pass_check();
-    end
+    bench.check_leftovers();
+    for (int e = 0; e < NumEndpoints; e++)
+    if (drained[e] !== 1'b1) fail($sformatf("endpoint %0d: drained_o low when idle", e));
+    bench.check_events(reset_count != 0, cfg.timeout == 0);
 
     total_bursts = 0;
     total_beats  = 0;
@@ -575,10 +477,10 @@ module tb;
     $display(
         "endpoint %0d events: requests %0d timeouts %0d late %0d decerr %0d",
         e,
-        event_count[e][0],
-        event_count[e][1],
-        event_count[e][2],
-        event_count[e][3]
+        bench.event_count[e][EventRequest],
+        bench.event_count[e][EventTimeout],
+        bench.event_count[e][EventLate],
+        bench.event_count[e][EventDecerr]
     );
     $display("cycles %0d, flits in %0d out %0d, memory peak outstanding %0d/%0d/%0d", now, net.flits_in, net.flits_out,
              memories[0].peak_outstanding, memories[1].peak_outstanding, memories[2].peak_outstanding);

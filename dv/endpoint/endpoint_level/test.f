@@ -1,4 +1,5 @@
 -f rtl/endpoint.f
 dv/endpoint/ep_ref_pkg.sv
 dv/endpoint/ep_bfm_pkg.sv
+dv/endpoint/ep_bench_pkg.sv
 dv/endpoint/endpoint_level/tb.sv

@@ -5,6 +5,7 @@ module tb;
   import cj_pkg::*;
   import ep_ref_pkg::*;
   import ep_bfm_pkg::*;
+  import ep_bench_pkg::*;
   import ep_power_pkg::*;
 
   localparam int NumGates = 5;
@@ -21,8 +22,7 @@ module tb;
   flit_t rx_flit[NumEndpoints];
   credit_t rx_credit[NumEndpoints];
   logic drained[NumEndpoints];
-  logic [5:0] events[NumEndpoints];
-  int event_count[NumEndpoints][6];
+  logic [NumEventPins-1:0] events[NumEndpoints];
 
   // Twin outputs
   axi_resp_t twin_slv_resp[NumEndpoints];
@@ -30,7 +30,7 @@ module tb;
   flit_t twin_tx_flit[NumEndpoints];
   credit_t twin_rx_credit[NumEndpoints];
   logic twin_drained[NumEndpoints];
-  logic [5:0] twin_events[NumEndpoints];
+  logic [NumEventPins-1:0] twin_events[NumEndpoints];
 
   // Gate enables of the gated endpoints: request, track, reorder, target, network interface
   logic [NumGates-1:0] gate_enable[NumEndpoints];
@@ -72,7 +72,8 @@ module tb;
         .event_decerr_o(events[e][3]),
         .event_lifetime_drop_o(events[e][4]),
         .event_route_drop_o(events[e][5]),
-        .drained_o(drained[e])
+        .drained_o(drained[e]),
+        .event_rsp_route_drop_o(events[e][6])
     );
 
     assign gate_enable[e] = {
@@ -106,7 +107,8 @@ module tb;
         .event_decerr_o(twin_events[e][3]),
         .event_lifetime_drop_o(twin_events[e][4]),
         .event_route_drop_o(twin_events[e][5]),
-        .drained_o(twin_drained[e])
+        .drained_o(twin_drained[e]),
+        .event_rsp_route_drop_o(twin_events[e][6])
     );
 
     initial begin
@@ -118,7 +120,7 @@ module tb;
     end
   end
 
-  ep_memory_ref memref;
+  ep_bench bench;
   ep_network net;
   ep_master masters[NumEndpoints];
   ep_memory memories[NumEndpoints];
@@ -141,43 +143,6 @@ module tb;
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
-
-  function automatic router_cfg_t initial_cfg();
-    router_cfg_t value;
-    value = '0;
-    value.group_id = OwnGroup;
-    value.router_id = OwnRouter;
-    value.num_groups = (GroupWidth + 1)'(GroupCount);
-    value.num_routers = (RouterWidth + 1)'(RouterCount);
-    for (int p = 0; p < 32; p++) begin
-      if (p < 8) value.port[p].role = RoleTerminal;
-      else if (p < 23) begin
-        value.port[p].role = RoleLocal;
-        value.port[p].neighbour = LinkWidth'(p - 8);
-      end else if (p < 31) begin
-        value.port[p].role = RoleGlobal;
-        value.port[p].neighbour = LinkWidth'(p - 23);
-      end else value.port[p].role = RoleLoopback;
-    end
-    for (int a = 0; a < MaxRouters; a++) for (int b = 0; b < MaxRouters; b++) value.localport[a][b] = PortWidth'(8 + b);
-    for (int j = 0; j < MaxLinks; j++) begin
-      value.owner[j].router = RouterWidth'(j % RouterCount);
-      value.owner[j].port   = PortWidth'(23 + (j / RouterCount) % 8);
-    end
-    value.class_cap_local[0] = CountWidth'(43);
-    value.class_cap_local[1] = CountWidth'(43);
-    value.class_cap_global[0] = CountWidth'(379);
-    value.class_cap_global[1] = CountWidth'(379);
-    value.mode[0] = ModeMinimal;
-    value.mode[1] = ModeMinimal;
-    value.sleep_penalty = CountWidth'(32);
-    value.wake_latency = 16'd64;
-    value.lifetime = 16'h4000;
-    value.timeout = 20'h10000;
-    value.incarnation = 8'h31;
-    value.enable = 1'b1;
-    return value;
-  endfunction
 
   // Payload bits that no byte mask or valid flag covers may hold old data, and those differ
   // between the copies because their flops start from different random values
@@ -253,21 +218,12 @@ module tb;
   always @(posedge clk) begin
     now = now + 1;
     if (models_ready) begin
-      net.now = now;
-      net.cfg = cfg;
-      for (int e = 0; e < NumEndpoints; e++) begin
-        masters[e].now  = now;
-        memories[e].now = now;
-      end
+      bench.set_time(now, cfg);
       if (rst_ni) begin
         compare_twins();
         note_wakes();
-        for (int e = 0; e < NumEndpoints; e++)
-        for (int k = 0; k < 6; k++) if (events[e][k] === 1'b1) event_count[e][k]++;
-        for (int e = 0; e < NumEndpoints; e++) masters[e].step(slv_resp[e]);
-        for (int e = 0; e < NumEndpoints; e++) net.receive(e, tx_flit[e]);
-        for (int e = 0; e < NumEndpoints; e++) memories[e].step(mst_req[e]);
-        net.step(rx_credit);
+        bench.count_events(events);
+        bench.step(slv_resp, tx_flit, mst_req, rx_credit);
       end
       for (int e = 0; e < NumEndpoints; e++) begin
         gate_enable_q[e] <= gate_enable[e];
@@ -283,18 +239,13 @@ module tb;
     end
   end
 
-  function automatic bit all_idle();
-    for (int e = 0; e < NumEndpoints; e++) if (!masters[e].idle() || !memories[e].idle()) return 0;
-    return net.quiet();
-  endfunction
-
   function automatic bit all_drained();
     for (int e = 0; e < NumEndpoints; e++) if (drained[e] !== 1'b1) return 0;
     return 1;
   endfunction
 
   task automatic wait_idle();
-    while (!all_idle()) @(posedge clk);
+    while (!bench.all_idle()) @(posedge clk);
   endtask
 
   // After the models drain, every gate and memory enable of the gated endpoints stays low
@@ -407,17 +358,14 @@ module tb;
     wake_response = 0;
     wake_memory = 0;
     wake_all_closed = 0;
-    for (int e = 0; e < NumEndpoints; e++) for (int k = 0; k < 6; k++) event_count[e][k] = 0;
-    cfg = initial_cfg();
+    cfg = bench_cfg();
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
     void'($value$plusargs("print_limit=%d", print_limit));
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "gaps";
-    memref = new();
-    net = new();
-    for (int e = 0; e < NumEndpoints; e++) begin
-      memories[e] = new(e, net);
-      masters[e]  = new(e, memref, net);
-    end
+    bench = new();
+    net = bench.net;
+    masters = bench.masters;
+    memories = bench.memories;
     for (int e = 0; e < NumEndpoints; e++) begin
       slv_req[e]   = '0;
       mst_resp[e]  = '0;
@@ -432,40 +380,8 @@ module tb;
 
     run_scenario(scenario);
 
-    // Nothing left behind
-    if (!net.credits_home()) fail($sformatf("credits not home: in %p out %p", net.in_used, net.out_used));
-    for (int e = 0; e < NumEndpoints; e++) begin
-      if (net.expected[e].size() != 0)
-        fail($sformatf("endpoint %0d: %0d issued line requests never sent", e, net.expected[e].size()));
-      if (net.delivered[e].size() != 0)
-        fail($sformatf("endpoint %0d: %0d delivered requests never executed", e, net.delivered[e].size()));
-    end
-    if (net.inflight.size() != 0) fail($sformatf("%0d requests never answered", net.inflight.size()));
-
-    // Event pulses against what the models saw
-    for (int e = 0; e < NumEndpoints; e++) begin
-      if (event_count[e][4] != 0 || event_count[e][5] != 0)
-        fail($sformatf("endpoint %0d: %0d lifetime drops, %0d route drops", e, event_count[e][4], event_count[e][5]));
-      if (event_count[e][0] != net.total_requests[e])
-        fail($sformatf(
-             "endpoint %0d: %0d request events for %0d line requests", e, event_count[e][0], net.total_requests[e]));
-      if (event_count[e][3] != masters[e].decerr_done)
-        fail($sformatf(
-             "endpoint %0d: %0d decode error events for %0d DECERR bursts", e, event_count[e][3], masters[e].decerr_done
-             ));
-      if (event_count[e][2] < net.late_must[e] || event_count[e][2] > net.late_must[e] + net.late_may[e])
-        fail($sformatf(
-             "endpoint %0d: %0d late events, expected %0d to %0d",
-             e,
-             event_count[e][2],
-             net.late_must[e],
-             net.late_must[e] + net.late_may[e]
-             ));
-      if (event_count[e][1] < net.timeout_must[e])
-        fail($sformatf(
-             "endpoint %0d: %0d timeout events, at least %0d expected", e, event_count[e][1], net.timeout_must[e]));
-      pass_check();
-    end
+    bench.check_leftovers();
+    bench.check_events(1'b0, 1'b0);
 
     // The gated cases must have happened, or the run proves nothing
     if (wake_axi == 0) fail("no AXI request found its request side gated");
