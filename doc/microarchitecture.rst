@@ -333,8 +333,9 @@ A sweep pointer visits one entry per cycle, 512 cycles for the whole table, and 
 epoch with an epoch counter. An entry found old enough completes with SLVERR and is freed. That is where the
 timeout window of TIMEOUT to TIMEOUT + 1024 cycles comes from.
 
-When a response head is accepted and its incarnation and generation match a waiting entry, the entry is
-marked receiving. The sweep skips receiving entries, so a response is never split between two owners. If the
+The sweep and the response check sit together in cj_ep_check, below cj_ep_track, because they are the
+two ways out of the waiting state and must settle their race in one place. When a response head is accepted
+and its incarnation and generation match a waiting entry, the entry is marked receiving. The sweep skips receiving entries, so a response is never split between two owners. If the
 head is accepted in the cycle the sweep visits its entry, the head wins. A packet that ends in a poisoned
 tail puts its entry back to waiting, and it times out in the normal way.
 
@@ -409,8 +410,8 @@ A few cases needed thought:
 * WVALID does not wake the request side. WREADY is high only while a burst is open, and an open burst keeps
   the section busy, so a W beat that leads its AW simply waits.
 * The split, the reorder buffer and the target side raise their ready flags in the first cycle after reset,
-  which takes one clock edge. The parents hold every gate open during reset and for one cycle after it,
-  using a start flop on the free-running clock. The gates are open in reset for the same reason as the
+  which takes one clock edge. Every gate is held open during reset and for one cycle after it, using one
+  start flop on the free-running clock that cj_endpoint keeps and hands to the initiator. The gates are open in reset for the same reason as the
   column-buffer gates, so that a reset held from time zero reaches the flops in simulation.
 * The bellow of the reorder data memory can keep a write for one cycle after the last data flit, with
   nothing else pending. A write can only sit in the bellow if the cycle before had a write or a read. A read
@@ -440,7 +441,9 @@ twice. Only terminals of the same router can reach it.
 
 cj_regs decodes APB, holds the configuration and drives ``router_cfg_t`` to the router and endpoints. It
 accepts routing-state writes only while ``ENABLE`` is 0 and the drained status is high. The access is checked
-in its second cycle and written at the edge that completes it, together with PREADY. The event counters, the
+in its second cycle and written at the edge that completes it, together with PREADY. PREADY, the write
+strobe and the interrupt registers load only when their value changes, like every other register of the
+block. The event counters, the
 sleep time base and the interrupt sources sit in cj_regs_counters below it. An endpoint reports route drops
 with one bit per class, because its request and response staging can each drop a head in the same cycle.
 

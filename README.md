@@ -35,7 +35,7 @@ runs at the product size, but only part of its scenarios pass so far (see the kn
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, ep_route, router_level |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
+| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_check, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
 | Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback, group_level |
 
 The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
@@ -127,12 +127,12 @@ weakness found while testing.
   link flush, then an APB, AXI and link access in the first cycle after reset), DR7, DR8, the ENABLE race and
   the timeout, late-response, lifetime and route-drop counters are checked at the top. The runs listed in
   `dv/expected_fail.txt` fail for the reasons in the next lines.
-- The WAKES counter reads one or two less than the link models count in the group test, which fails
-  `group_level +scenario=remote`, `overwrite`, `quiet`, `progressive`, `lastcredit`, `light`, `wake` and
-  `cancel` on that check alone or beside the reasons given below. The register block counts a fall of sleep request only when the
-  acknowledge was already high in the cycle before, while the testbench also counts a fall in the cycle where
-  the acknowledge rises. The specification (Event counters) does not settle that case, so it must be made
-  exact and one side changed.
+- `group_level +scenario=remote`, `overwrite`, `quiet`, `progressive`, `lastcredit`, `light`, `wake` and
+  `cancel` failed on the WAKES check, alone or beside the reasons given below, because the register block
+  counted a fall of sleep request only when the acknowledge had been high in the cycle before. The register
+  block now follows the cycle rule of the specification (Event counters) and the regs test checks its corner
+  cases. The group test's link models are being brought to the same rule separately, and these runs have
+  not been repeated since.
 - `group_level +scenario=wake` also reads FLITS_IN of several ports below the reference (for example 115
   against 126 on terminal port 0 of router 0), which has not been traced. Its wake-bound measurement passes
   the testbench's own check, but it reports a worst head at wake latency + 7 cycles with a wake latency of 4
@@ -183,14 +183,15 @@ weakness found while testing.
   interface), so a wait of more than 65,535 cycles in one router or one endpoint queue is undercharged and an
   expired request can still execute. A saturating scheme needs per-VC counts of buffered heads by stamp epoch,
   carried into the column buffers, and is not built.
-- In cj_regs the PREADY and interrupt registers load every cycle, although their values change only on an
-  event, which the interface specification (Idle power) does not allow. The quiet checks watch only the
-  enables of the clock-gate, SRAM and register-file wrappers, so they cannot see them. Registers outside every
-  gate in the router and at the top level were checked by reading the RTL, not by a test.
+- The quiet checks watch only the enables of the clock-gate, SRAM and register-file wrappers. Registers
+  outside every gate in the router and at the top level were checked by reading the RTL, not by a test,
+  except PREADY, the interrupt registers and the write strobe of cj_regs, whose load enables the regs test
+  watches in an idle window.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
-- cj_input_port (about 710 lines), cj_ep_track (about 740) and cj_ep_netif (about 790) are over the team's
-  600-line guide for one module, and cj_regs sits just under it at 599.
+- cj_input_port (about 710 lines) and cj_ep_netif (about 790) are over the team's 600-line guide for one
+  module. cj_ep_track is at 600 lines, and cj_regs has 615, of which about 520 are logic without comments
+  and assertions.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
