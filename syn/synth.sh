@@ -26,7 +26,7 @@ for group in AO INVBUF OA SEQ SIMPLE; do
   cells="$cells $target"
 done
 macros=""
-for macro in fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64; do
+for macro in fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64; do
   macros="$macros $platform/lib/NLDM/$macro.lib"
 done
 export SYN_CELL_LIBS=$cells SYN_MACRO_LIBS=$macros SYN_OUT=$out

@@ -28,45 +28,62 @@ module cj_rf_1r1w #(
   logic [Width-1:0]            rdata_q;
 
 `ifdef SYNTHESIS
-  // Arrays above MacroBits become tiles of fakeregfile_128x64, whose read data is registered inside
-  // the macro. The tile row of a read is registered beside it to pick the word a cycle later.
-  localparam int unsigned TileRows = 128;
+  // Arrays above MacroBits become tiles of a register-file macro, whose read data is registered
+  // inside. Up to 64 words take fakeregfile_64x64 and deeper arrays fakeregfile_128x64, and the last
+  // tile row may be partly unused. The tile row of a read is registered beside it to pick the word
+  // a cycle later.
+  localparam int unsigned TileRows = (Depth <= 64) ? 64 : 128;
   localparam int unsigned TileWidth = 64;
   localparam bit UseMacro = (Depth * Width) > MacroBits;
 
-  if (UseMacro && (Depth % TileRows) != 0) begin : g_bad_shape
-    $fatal(1, "cj_rf_1r1w: %0d words do not tile fakeregfile_128x64", Depth);
-  end
-
   if (UseMacro) begin : g_macro
-    localparam int unsigned Rows = Depth / TileRows;
+    localparam int unsigned Rows = (Depth + TileRows - 1) / TileRows;
     localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned TileAddrWidth = $clog2(TileRows);
     localparam int unsigned RowSelectWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned FullAddrWidth = TileAddrWidth + RowSelectWidth;
 
+    logic [    FullAddrWidth-1:0]                        write_address;
+    logic [    FullAddrWidth-1:0]                        read_address;
     logic [   RowSelectWidth-1:0]                        write_row;
     logic [   RowSelectWidth-1:0]                        read_row;
     logic [   RowSelectWidth-1:0]                        read_row_q;
     logic [             Rows-1:0][Columns*TileWidth-1:0] row_word;
     logic [Columns*TileWidth-1:0]                        padded_wdata;
 
-    assign write_row = (Rows > 1) ? RowSelectWidth'(waddr_i >> TileAddrWidth) : '0;
-    assign read_row = (Rows > 1) ? RowSelectWidth'(raddr_i >> TileAddrWidth) : '0;
+    assign write_address = FullAddrWidth'(waddr_i);
+    assign read_address = FullAddrWidth'(raddr_i);
+    assign write_row = (Rows > 1) ? write_address[FullAddrWidth-1:TileAddrWidth] : '0;
+    assign read_row = (Rows > 1) ? read_address[FullAddrWidth-1:TileAddrWidth] : '0;
     assign padded_wdata = (Columns * TileWidth)'(wdata_i);
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Columns; c++) begin : g_column
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (re_i && read_row == RowSelectWidth'(r)),
-            .raddr_in (raddr_i[TileAddrWidth-1:0]),
-            .rdata_out(row_word[r][c*TileWidth+:TileWidth]),
-            .wen_in   (we_i && write_row == RowSelectWidth'(r)),
-            .waddr_in (waddr_i[TileAddrWidth-1:0]),
-            .wdata_in (padded_wdata[c*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}})
-        );
+        if (TileRows == 64) begin : g_short
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (re_i && read_row == RowSelectWidth'(r)),
+              .raddr_in (read_address[TileAddrWidth-1:0]),
+              .rdata_out(row_word[r][c*TileWidth+:TileWidth]),
+              .wen_in   (we_i && write_row == RowSelectWidth'(r)),
+              .waddr_in (write_address[TileAddrWidth-1:0]),
+              .wdata_in (padded_wdata[c*TileWidth+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}})
+          );
+        end else begin : g_long
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (re_i && read_row == RowSelectWidth'(r)),
+              .raddr_in (read_address[TileAddrWidth-1:0]),
+              .rdata_out(row_word[r][c*TileWidth+:TileWidth]),
+              .wen_in   (we_i && write_row == RowSelectWidth'(r)),
+              .waddr_in (write_address[TileAddrWidth-1:0]),
+              .wdata_in (padded_wdata[c*TileWidth+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}})
+          );
+        end
       end
     end
 
@@ -158,9 +175,7 @@ module cj_rf_1r1w #(
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
-
-  a_waddr_in_range :
+  default disable iff (!rst_ni); a_waddr_in_range :
   assert property (we_i |-> 32'(waddr_i) < Depth);
   a_raddr_in_range :
   assert property (re_i |-> 32'(raddr_i) < Depth);
