@@ -13,7 +13,8 @@ Router units
 =================  =====================  ==================================================================
 Unit               Module                 Job
 =================  =====================  ==================================================================
-input port         cj_input_port          receive register, shared buffer, per-VC lists, head rewrite
+input port         cj_input_port          shared buffer, per-VC lists, head rewrite
+receive stage      cj_input_receive       receive register, drop decision, re-evaluation, head stamp
 buffer memory      cj_bellow_mem          two single-port banks and a bellow, one write and one read a cycle
 route computation  cj_route_compute       output port at the next router, two cycles
 congestion         cj_ugal                per-port estimates, their broadcast and the re-evaluation table
@@ -37,7 +38,7 @@ Cycle 1 is the head on the receive pins. On a minimal hop at zero load it is on 
 =====  ================  ======================================================================================
 Cycle  Stage             Work
 =====  ================  ======================================================================================
-1      link in           receive register (cj_input_port)
+1      link in           receive register (cj_input_receive)
 2      buffer write      bank or bellow write, VC list append, head register load, route computation starts
 3      input pick        each input offers one VC to VC allocation and one to switch allocation, registered
 4      output pick       VC and switch grants, credit draw, column slot reservation

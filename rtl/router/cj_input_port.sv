@@ -1,12 +1,9 @@
-// Router input port: a receive register, the shared two-bank flit buffer and the
-// per-VC queues that feed the allocators. A flit is written in the cycle after the
-// receive pins into a slot of the bank its VC alternates to, and the front and second
-// flit of every VC are offered from registers. A granted flit is read in the next
-// cycle and leaves on the crossbar row one cycle later, with a head's lookahead,
-// route state and VC rewritten for the next router, and its credit goes upstream.
-//
-// The age rank offered to the allocators is the saturated leading-one class of the
-// head's arrival age: 0 for age 0, else min(15, floor(log2(age)) + 1).
+// Router input port: the shared two-bank flit buffer and the per-VC queues that feed
+// the allocators, behind the receive stage (cj_input_receive). A flit is written in
+// the cycle after the receive pins into a slot of the bank its VC alternates to, and
+// the front and second flit of every VC are offered from registers. A granted flit is
+// read in the next cycle and leaves on the crossbar row one cycle later, with a head's
+// lookahead, route state and VC rewritten for the next router, and its credit goes upstream.
 module cj_input_port #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter int unsigned PortIndex = 0
@@ -29,9 +26,7 @@ module cj_input_port #(
     output logic                                         drop_o,
     output logic                                         conflict_o,
     output logic                                         empty_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // terminal and loopback ports never re-evaluate
     input  cj_pkg::ugal_table_t                          reeval_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                         progressive_o,
     output logic                                         active_o
 );
@@ -69,205 +64,67 @@ module cj_input_port #(
     logic [VcWidth-1:0] out_vc;
   } read_t;
 
-  function automatic logic [RankWidth-1:0] age_rank(logic [AgeWidth-1:0] age);
-    logic [RankWidth-1:0] rank;
-    rank = '0;
-    for (int i = 0; i < AgeWidth; i++) begin
-      if (age[i]) begin
-        rank = (i + 1 >= 15) ? RankWidth'(15) : RankWidth'(i + 1);
-      end
-    end
-    return rank;
-  endfunction
+  // Receive stage
+  logic                          accept;
+  logic                          arrival_bank;
+  logic                          rx_valid;
+  logic         [   VcWidth-1:0] rx_vc;
+  logic                          rx_bank;
+  logic                          keep;
+  logic                          drop_flit;
+  logic                          head_valid;
+  info_t                         rx_info;
+  logic         [ FlitWidth-1:0] write_data;
+  logic         [ PortWidth-1:0] rx_lookahead;
+  node_id_t                      rx_dst;
+  route_state_t                  rx_route;
+  logic                          reeval;
+  logic                          diverted;
+  logic         [GroupWidth-1:0] divert_group;
+  logic         [ PortWidth-1:0] rx_port;
+  logic         [    NumVcs-1:0] poison_pending;
+  info_t        [    NumVcs-1:0] synthetic_info;
+  logic         [    NumVcs-1:0] synthetic_done;
+  logic                          link_changed;
+  logic         [           1:0] bank_ready_next;
 
-  // Receive register
-  logic [          1:0] bank_ready_next;
-  logic [   NumVcs-1:0] next_bank_q;
-  logic                 accept;
-  logic                 preferred_bank;
-  logic                 arrival_bank;
-
-  logic                 rx_valid_q;
-  logic                 rx_head_q;
-  logic                 rx_tail_q;
-  logic                 rx_poison_q;
-  logic [  VcWidth-1:0] rx_vc_q;
-  logic                 rx_bank_q;
-  logic [FlitWidth-1:0] rx_data_q;
-
-  assign accept = link_up_i && rx_flit_i.valid;
-  assign preferred_bank = next_bank_q[rx_flit_i.vc];
-  assign arrival_bank = bank_ready_next[preferred_bank] ? preferred_bank : !preferred_bank;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_valid_q  <= 1'b0;
-      next_bank_q <= '0;
-    end else begin
-      rx_valid_q <= accept;
-      if (accept) begin
-        next_bank_q[rx_flit_i.vc] <= !arrival_bank;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      rx_head_q   <= rx_flit_i.head;
-      rx_tail_q   <= rx_flit_i.tail;
-      rx_poison_q <= rx_flit_i.poison;
-      rx_vc_q     <= rx_flit_i.vc;
-      rx_bank_q   <= arrival_bank;
-      rx_data_q   <= rx_flit_i.data;
-    end
-  end
-
-  // Head decode and drop decision
-  head_t                                rx_head_fields;
-  role_e                                rx_role;
-  logic                                 dst_invalid;
-  logic                                 head_drop;
-  logic                                 drop_flit;
-  logic                                 keep;
-  info_t                                rx_info;
-  logic  [FlitWidth-1:0]                write_data;
-
-  logic  [   NumVcs-1:0]                rx_open_q;
-  logic  [   NumVcs-1:0]                rx_drop_q;
-  logic  [   NumVcs-1:0][PortWidth-1:0] rx_port_q;
-  logic  [   NumVcs-1:0][RankWidth-1:0] rx_rank_q;
-  logic  [   NumVcs-1:0]                rx_up_q;
-
-  assign rx_head_fields = head_t'(rx_data_q);
-  assign rx_role = cfg_i.port[rx_head_fields.lookahead].role;
-
-  // Same destination check as route computation, which answers too late for cycle 3
-  assign dst_invalid = ((GroupWidth + 1)'(rx_head_fields.dst.group) >= cfg_i.num_groups)
-      || ((RouterWidth + 1)'(rx_head_fields.dst.router) >= cfg_i.num_routers)
-      || (rx_head_fields.dst.term >= TermWidth'(NumClusterTerms)
-          && rx_head_fields.dst.term != LoopTerm);
-  assign head_drop = (rx_role == RoleDisabled) || dst_invalid;
-  assign drop_flit = rx_valid_q && (rx_head_q ? head_drop : rx_drop_q[rx_vc_q]);
-  assign keep = rx_valid_q && !drop_flit;
-
-  // Progressive re-evaluation of a marked head that came over a local link
-  logic                  reeval;
-  logic                  divert;
-  logic [ PortWidth-1:0] divert_port;
-  logic [GroupWidth-1:0] divert_group;
-  logic [ PortWidth-1:0] rx_port;
-
-  if (PortIndex >= Cfg.num_terminals && PortIndex != Cfg.loop_port) begin : g_reeval
-    cj_progressive #(
-        .Cfg(Cfg)
-    ) u_progressive (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .table_i       (reeval_i),
-        .src_group_i   (rx_head_fields.src.group),
-        .dst_group_i   (rx_head_fields.dst.group),
-        .msg_class_i   (class_of_kind(rx_head_fields.kind)),
-        .minimal_port_i(rx_head_fields.lookahead),
-        .divert_o      (divert),
-        .port_o        (divert_port),
-        .far_group_o   (divert_group)
-    );
-  end else begin : g_no_reeval
-    assign divert       = 1'b0;
-    assign divert_port  = '0;
-    assign divert_group = '0;
-  end
-
-  assign reeval = rx_valid_q && rx_head_q && !head_drop && rx_head_fields.route.progressive
-      && cfg_i.port[PortIndex].role == RoleLocal && rx_head_fields.dst.group != cfg_i.group_id
-      && (rx_vc_q == '0 || rx_vc_q == VcWidth'(VcsPerClass));
-  assign rx_port = (reeval && divert) ? divert_port : rx_head_fields.lookahead;
-
-  always_comb begin
-    rx_info.head   = rx_head_q;
-    rx_info.tail   = rx_tail_q;
-    rx_info.poison = rx_poison_q;
-    if (rx_head_q) begin
-      rx_info.port = rx_port;
-      rx_info.rank = age_rank(rx_head_fields.age);
-      rx_info.up   = (rx_role == RoleGlobal) || (reeval && divert);
-    end else begin
-      rx_info.port = rx_port_q[rx_vc_q];
-      rx_info.rank = rx_rank_q[rx_vc_q];
-      rx_info.up   = rx_up_q[rx_vc_q];
-    end
-  end
-
-  always_comb begin
-    head_t stamped;
-    stamped = rx_head_fields;
-    stamped.stamp = time_i;
-    write_data = rx_head_q ? FlitWidth'(stamped) : rx_data_q;
-  end
-
-  assign drop_o = rx_valid_q && rx_head_q && head_drop;
-
-  // Packet state per VC on the receive side
-  logic               link_up_q;
-  logic               link_fall;
-  logic  [NumVcs-1:0] rx_open_next;
-  logic  [NumVcs-1:0] rx_drop_next;
-  logic  [NumVcs-1:0] poison_pending_q;
-  logic  [NumVcs-1:0] synthetic_done;
-  info_t [NumVcs-1:0] synthetic_info;
-
-  assign link_fall = link_up_q && !link_up_i;
-
-  always_comb begin
-    rx_open_next = rx_open_q;
-    rx_drop_next = rx_drop_q;
-    if (rx_valid_q) begin
-      rx_open_next[rx_vc_q] = !rx_tail_q;
-      if (rx_head_q) begin
-        rx_drop_next[rx_vc_q] = head_drop;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_up_q        <= 1'b0;
-      rx_open_q        <= '0;
-      rx_drop_q        <= '0;
-      poison_pending_q <= '0;
-    end else begin
-      link_up_q <= link_up_i;
-      if (link_fall) begin
-        rx_open_q        <= '0;
-        rx_drop_q        <= '0;
-        poison_pending_q <= rx_open_next & ~rx_drop_next;
-      end else begin
-        rx_open_q        <= rx_open_next;
-        rx_drop_q        <= rx_drop_next;
-        poison_pending_q <= poison_pending_q & ~synthetic_done;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rx_valid_q && rx_head_q) begin
-      rx_port_q[rx_vc_q] <= rx_info.port;
-      rx_rank_q[rx_vc_q] <= rx_info.rank;
-      rx_up_q[rx_vc_q]   <= rx_info.up;
-    end
-  end
-
-  // A cut packet ends with a zero-data poisoned tail that takes no slot
-  for (genvar v = 0; v < NumVcs; v++) begin : g_synthetic
-    assign synthetic_info[v] = '{
-            head: 1'b0,
-            tail: 1'b1,
-            poison: 1'b1,
-            port: rx_port_q[v],
-            rank: rx_rank_q[v],
-            up: rx_up_q[v]
-        };
-  end
+  cj_input_receive #(
+      .Cfg      (Cfg),
+      .PortIndex(PortIndex),
+      .info_t   (info_t)
+  ) u_receive (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .link_up_i        (link_up_i),
+      .time_i           (time_i),
+      .rx_flit_i        (rx_flit_i),
+      .bank_ready_next_i(bank_ready_next),
+      .reeval_i         (reeval_i),
+      .accept_o         (accept),
+      .arrival_bank_o   (arrival_bank),
+      .valid_o          (rx_valid),
+      .vc_o             (rx_vc),
+      .bank_o           (rx_bank),
+      .keep_o           (keep),
+      .drop_flit_o      (drop_flit),
+      .head_valid_o     (head_valid),
+      .info_o           (rx_info),
+      .data_o           (write_data),
+      .lookahead_o      (rx_lookahead),
+      .dst_o            (rx_dst),
+      .route_o          (rx_route),
+      .reeval_o         (reeval),
+      .diverted_o       (diverted),
+      .divert_group_o   (divert_group),
+      .port_o           (rx_port),
+      .drop_o           (drop_o),
+      .progressive_o    (progressive_o),
+      .poison_pending_o (poison_pending),
+      .synthetic_info_o (synthetic_info),
+      .synthetic_done_i (synthetic_done),
+      .link_changed_o   (link_changed)
+  );
 
   // Slot pools, one per bank
   logic                   read_valid_q;
@@ -291,7 +148,7 @@ module cj_input_port #(
         .rst_ni       (rst_ni),
         .free_valid_i (read_real && (read_slot_q[0] == 1'(b))),
         .free_index_i (read_slot_q[SlotWidth-1:1]),
-        .take_i       (keep && (rx_bank_q == 1'(b))),
+        .take_i       (keep && (rx_bank == 1'(b))),
         .ready_valid_o(bank_ready[b]),
         .ready_index_o(bank_index[b]),
         .ready_next_o (bank_ready_next[b]),
@@ -299,7 +156,7 @@ module cj_input_port #(
     );
   end
 
-  assign write_slot = {bank_index[rx_bank_q], rx_bank_q};
+  assign write_slot = {bank_index[rx_bank], rx_bank};
 
   // Flit queues
   logic   [NumVcs-1:0] front_valid;
@@ -316,10 +173,10 @@ module cj_input_port #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .push_valid_i     (keep),
-      .push_vc_i        (VcIndexWidth'(rx_vc_q)),
+      .push_vc_i        (VcIndexWidth'(rx_vc)),
       .push_slot_i      (write_slot),
       .push_info_i      (rx_info),
-      .synthetic_valid_i(poison_pending_q),
+      .synthetic_valid_i(poison_pending),
       .synthetic_info_i (synthetic_info),
       .synthetic_done_o (synthetic_done),
       .pop_valid_i      (sa_grant_i.valid),
@@ -432,7 +289,6 @@ module cj_input_port #(
   // Route computation for the next router, kept per slot until the head leaves. A re-evaluated
   // head waits one cycle in the hold register for its decided port, and while the hold is
   // full every head behind it takes the same detour so that one unit serves them all.
-  route_state_t                 rx_route;
   logic                         to_hold;
   logic                         route_start;
   logic         [PortWidth-1:0] hold_port_q;
@@ -445,15 +301,8 @@ module cj_input_port #(
   logic                         route_drop;
   logic         [SlotWidth-1:0] route_slot_q [2];
 
-  // Only the source router's hop to a local port keeps the progressive mark
-  always_comb begin
-    rx_route = rx_head_fields.route;
-    rx_route.progressive = rx_head_fields.route.progressive
-        && cfg_i.port[PortIndex].role == RoleTerminal && rx_role == RoleLocal;
-  end
-
-  assign to_hold = keep && rx_head_q && (reeval || hold_valid_q);
-  assign route_start = hold_valid_q || (keep && rx_head_q);
+  assign to_hold = head_valid && (reeval || hold_valid_q);
+  assign route_start = hold_valid_q || head_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,8 +316,8 @@ module cj_input_port #(
     if (to_hold) begin
       hold_slot_q <= write_slot;
       hold_port_q <= rx_port;
-      hold_dst_q  <= rx_head_fields.dst;
-      if (reeval && divert) begin
+      hold_dst_q  <= rx_dst;
+      if (diverted) begin
         hold_route_q <= '{nonminimal: 1'b1, intermediate: divert_group, progressive: 1'b0};
       end else begin
         hold_route_q <= rx_route;
@@ -484,8 +333,8 @@ module cj_input_port #(
       .cfg_i     (cfg_i),
       .valid_i   (route_start),
       .here_i    (1'b0),
-      .out_port_i(hold_valid_q ? hold_port_q : rx_head_fields.lookahead),
-      .dst_i     (hold_valid_q ? hold_dst_q : rx_head_fields.dst),
+      .out_port_i(hold_valid_q ? hold_port_q : rx_lookahead),
+      .dst_i     (hold_valid_q ? hold_dst_q : rx_dst),
       .route_i   (hold_valid_q ? hold_route_q : rx_route),
       .valid_o   (route_valid),
       .port_o    (route_port),
@@ -512,21 +361,8 @@ module cj_input_port #(
     end
   end
 
-  // Diversion events
-  logic progressive_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      progressive_q <= 1'b0;
-    end else if (progressive_q || (reeval && divert)) begin
-      progressive_q <= reeval && divert;
-    end
-  end
-
-  assign progressive_o   = progressive_q;
-
   // A head in the hold register keeps its output awake in place of the receive register
-  assign rx_head_valid_o = hold_valid_q || (rx_valid_q && rx_head_q && !head_drop);
+  assign rx_head_valid_o = hold_valid_q || head_valid;
   assign rx_head_port_o  = hold_valid_q ? hold_port_q : rx_port;
 
   cj_rf_1r1w #(
@@ -610,7 +446,7 @@ module cj_input_port #(
       for (int v = 0; v < NumVcs; v++) begin
         pending_q[v] <= pending_q[v]
             + OccWidth'(read_real && (read_vc_q == VcWidth'(v)))
-            + OccWidth'(drop_flit && (rx_vc_q == VcWidth'(v)))
+            + OccWidth'(drop_flit && (rx_vc == VcWidth'(v)))
             - OccWidth'(credit_grant[v]);
       end
       credit_q.valid <= credit_any;
@@ -623,11 +459,11 @@ module cj_input_port #(
   assign rx_credit_o.valid = credit_q.valid && link_up_i;
   assign rx_credit_o.vc = credit_q.vc;
 
-  assign empty_o = !rx_valid_q && lists_empty && !read_valid_q && !out_valid_q
-      && (poison_pending_q == '0) && !credit_any && !rx_credit_o.valid;
+  assign empty_o = !rx_valid && lists_empty && !read_valid_q && !out_valid_q
+      && (poison_pending == '0) && !credit_any && !rx_credit_o.valid;
 
   // Pending work for the clock gate. The power manager adds the receive pins as look-ahead.
-  assign active_o = !empty_o || credit_q.valid || (link_up_i != link_up_q)
+  assign active_o = !empty_o || credit_q.valid || link_changed
       || route_started_q || route_valid || (pool_busy != '0) || bellow_busy;
 
 `ifndef SYNTHESIS
@@ -676,10 +512,8 @@ module cj_input_port #(
   )]) < 32'(class_cap[class_of_vc(
       rx_flit_i.vc
   )])));
-  a_rx_vc_in_range :
-  assert property (accept |-> 32'(rx_flit_i.vc) < NumVcs);
   a_slot_available :
-  assert property (keep |-> bank_ready[rx_bank_q]);
+  assert property (keep |-> bank_ready[rx_bank]);
   a_link_up_when_empty :
   assert property ($rose(link_up_i) |-> empty_o);
   a_bank_enable_on_access :
@@ -704,8 +538,6 @@ module cj_input_port #(
   assert property (route_valid |-> !route_drop);
   a_held_head_waits :
   assert property (hold_valid_q && sa_grant_i.valid |-> granted.synthetic || granted.slot != hold_slot_q);
-  a_class_kept :
-  assert property (keep && rx_head_q && rx_info.up |-> 32'(rx_vc_q) % VcsPerClass != VcsPerClass - 1);
 `endif
 
 endmodule
