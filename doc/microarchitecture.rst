@@ -465,6 +465,7 @@ payload banks, ports 23 to 30                  256 x 256     fakeram7_256x256
 payload banks, other ports                     32 x 256      fakeram7_64x256, lower half used
 reorder data                                   256 x 256     fakeram7_256x256
 cj_rf_1r1w arrays above 4,096 bits             512 x 9..37   fakeregfile_128x64 tiles, 4 per 64 bits of width
+cj_rf_1r1w arrays above 4,096 bits             64 or fewer   fakeregfile_64x64 tiles, 1 per 64 bits of width
 smaller register files, FIFOs, column buffers  any           flops
 =============================================  ============  ==================================================
 
@@ -473,8 +474,12 @@ word until the next read, as the flop model does. The 512-word arrays are the in
 the deep ports and the tracking-table arrays of the endpoints.
 
 The timing is taken before placement, so clocks are ideal, there are no wire loads and only data pins are
-timed. The reset is false-pathed and recovery and removal checks are off, because the reset tree is not
-buffered yet. Every input and output has 1,042 ps (40% of the cycle) outside the block, which leaves
-1,562 ps from a pin to the first flop and 520 ps for a path that passes from an input straight to an output.
+timed. abc is given the driving cell and load of the flow (BUFx2 and 3.9 fF), so it buffers wide fanouts
+and sizes the gates on long paths after mapping. Without that a select line of a few hundred loads was timed
+behind a single NAND2x1 at about 1.5 ns. The reset is false-pathed and recovery and removal checks are off,
+because the reset tree is not buffered yet. Every input and output has 1,042 ps (40% of the cycle) outside
+the block, which leaves 1,562 ps from a pin to the first flop and 520 ps for a path that passes from an input
+straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone, which has no
+outside delay because it comes straight from the cj_regs flops.
 ``syn/summary.py`` prints the worst and total negative slack and the worst paths grouped by kind, and it
 fails when a report or one of its sections is missing.

@@ -37,18 +37,26 @@ def slack_value(lines, name):
 
 
 def shape(name, kind):
-    """Module instance of a flop or macro (or the port) with indices removed, so copies count once."""
-    if "port" in kind:
-        where = name
-    else:
-        where = name.rsplit("/", 1)[0] if "/" in name else "(top)"
+    """Register or port with its indices and cell suffix removed, so the bits of one register count once."""
+    where = name if "port" in kind else re.sub(r"_(?:ASYNC_)?DFF\w*$", "", name)
     return re.sub(r"\[\d+\]", "[*]", where)
+
+
+def joined(lines):
+    """OpenSTA wraps a start or end point with a long name onto a second line."""
+    result = []
+    for line in lines:
+        if result and re.match(r"^\s+\(", line) and re.match(r"^(Startpoint|Endpoint): \S+$", result[-1].strip()):
+            result[-1] = result[-1].rstrip() + " " + line.strip()
+        else:
+            result.append(line)
+    return result
 
 
 def paths_of(lines):
     paths = []
     current = None
-    for line in lines:
+    for line in joined(lines):
         text = line.strip()
         m = re.match(r"^Startpoint: (\S+) \((.*)\)", text)
         if m:
@@ -87,17 +95,36 @@ def main(out):
     if not paths:
         fail("no timed path in the paths section")
 
+    # A hierarchical design ends with the totals of the whole hierarchy
+    text = stat.read_text()
+    if "=== design hierarchy ===" in text:
+        text = text.split("=== design hierarchy ===", 1)[1]
     cells = None
-    for line in stat.read_text().splitlines():
-        m = re.match(r"^\s*(\d+)\s+(?:[\d.]+\s+)?cells\s*$", line)
+    area = None
+    for line in text.splitlines():
+        m = re.match(r"^\s*(\d+)\s+(?:[\d.Ee+-]+\s+)?cells\s*$", line)
         if m:
             cells = int(m.group(1))
+        m = re.match(r"^\s*Chip area for (?:top )?module .*: ([\d.]+)\s*$", line)
+        if m:
+            area = float(m.group(1))
     if cells is None:
         fail(f"no cell count in {stat}")
+    if area is None:
+        fail(f"no chip area in {stat}")
+
+    # OpenSTA goes on after a missing cell or module, so its log is checked too
+    log = out / "sta.log"
+    if not log.is_file():
+        fail(f"{log} missing")
+    for line in log.read_text().splitlines():
+        if line.startswith("Error") or re.search(r"not found|unknown|unlinked|undefined", line, re.I):
+            fail(f"OpenSTA reported: {line.strip()}")
 
     violations = [path for path in paths if path["slack"] < 0]
     print(f"cells (whole design, every instance counted): {cells}")
-    print(f"WNS {wns:.0f} ps, TNS {tns:.0f} ps at 2604 ps, slow corner")
+    print(f"area (cells and macros): {area:.0f} um2")
+    print(f"WNS {wns:.0f} ps, TNS {tns:.0f} ps at 2604 ps, slow corner (worst slack {paths[0]['slack']:.0f} ps)")
     print(f"{len(violations)} of the {len(paths)} worst endpoints reported fail")
 
     groups = OrderedDict()

@@ -19,13 +19,20 @@ hierarchy -check -top $top
 synth -top $top -noabc -extra-map $::env(SYN_KOGGE_STONE)
 opt -purge
 
-# Flops, then logic against the clock period in ps
+# Flops, then logic against the clock period in ps. With a driver and load given, abc buffers
+# and sizes after mapping, so a wide fanout is not timed behind one small gate.
 dfflibmap -liberty $::env(SYN_SEQ_LIB) {*}$dont_use
 opt
 setundef -zero
-abc {*}$liberty_args {*}$dont_use -D 2604
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+abc -constr $out/abc.constr {*}$liberty_args {*}$dont_use -D 2604
 splitnets
 opt_clean -purge
+# Flops are named after the registers they hold, so timing reports show them by name
+autoname t:*DFF*
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 tee -o $out/synth_check.txt check -mapped
