@@ -4,7 +4,7 @@
 module tb;
   import cj_pkg::*;
   import cj_route_model_pkg::*;
-  import cj_net_builder_pkg::*;
+  import cj_ugal_ref_pkg::*;
 
   localparam cfg_t Cfg = DefaultCfg;
   localparam int TermIndex = 5;
@@ -56,6 +56,7 @@ module tb;
   );
 
   cj_route_model model;
+  cj_decision_ref decision_ref;
   int errors;
   longint cycle;
   int num_groups;
@@ -113,22 +114,13 @@ module tb;
     return flit;
   endfunction
 
-  function automatic route_state_t detour_state(int intermediate);
-    route_state_t state;
-    state = '0;
-    state.nonminimal = 1'b1;
-    state.intermediate = GroupWidth'(intermediate);
-    return state;
-  endfunction
-
   // The rules of the source decision that the pins show
   task automatic check_tx();
     head_t head;
     int tag;
     int msg_class;
-    bit detour_allowed;
-    node_id_t dst;
-    route_result_t minimal;
+    string fault;
+    string outcome;
     head = head_t'(tx_flit.data);
     if (nonminimal != (tx_flit.valid && tx_flit.head && head.route.nonminimal))
       error("NONMINIMAL event does not match the head on the pins");
@@ -141,51 +133,22 @@ module tb;
       error($sformatf("unknown head %0d", tag));
       return;
     end
-    dst = sent_dst[tag];
-    sent_dst.delete(tag);
     msg_class = int'(class_of_kind(head.kind));
-    minimal = model.here(dst, '0);
-    detour_allowed = cfg.mode[msg_class] != ModeMinimal && dst.group != cfg.group_id && num_groups >= 3;
-    if (minimal.drop) error($sformatf("head %0d for an invalid destination was sent", tag));
-    if (head.route.nonminimal) begin
-      int intermediate;
-      nonminimal_heads++;
-      intermediate = int'(head.route.intermediate);
-      if (!detour_allowed) error($sformatf("head %0d took a detour in mode %s", tag, cfg.mode[msg_class].name()));
-      if (intermediate == int'(cfg.group_id) || intermediate == int'(dst.group) || intermediate >= num_groups)
-        error($sformatf("head %0d through group %0d", tag, intermediate));
-      minimal = model.here(dst, detour_state(intermediate));
-      if (int'(head.lookahead) != minimal.port)
-        error($sformatf("head %0d through group %0d has lookahead %0d", tag, intermediate, head.lookahead));
-      if (head.route.progressive) error($sformatf("head %0d marked on a detour", tag));
-      outcomes[$sformatf("%s detour", cfg.mode[msg_class].name())]++;
-    end else begin
-      if (int'(head.lookahead) != minimal.port)
-        error($sformatf("head %0d has lookahead %0d, minimal port %0d", tag, head.lookahead, minimal.port));
-      if (head.route.intermediate != '0) error($sformatf("minimal head %0d names an intermediate group", tag));
-      if (head.route.progressive != (detour_allowed && cfg.mode[msg_class] == ModeProgressive))
-        error($sformatf("head %0d progressive mark %0d in mode %s", tag, head.route.progressive,
-                        cfg.mode[msg_class].name()));
-      if (detour_allowed && cfg.mode[msg_class] == ModeValiant) error($sformatf("Valiant head %0d went minimal", tag));
-      outcomes[$sformatf("%s minimal", cfg.mode[msg_class].name())]++;
-    end
+    if (head.route.nonminimal) nonminimal_heads++;
+    fault = decision_ref.check(sent_dst[tag], msg_class, cfg.mode[msg_class], int'(head.lookahead), head.route, 0,
+                               estimate, outcome);
+    if (fault != "") error($sformatf("head %0d: %s", tag, fault));
+    outcomes[outcome]++;
+    sent_dst.delete(tag);
   endtask
 
   function automatic void configure();
-    cj_net_builder builder;
-    int terminals[$];
-    int locals[$];
-    int globals[$];
-    for (int p = 0; p < 8; p++) terminals.push_back(p);
-    for (int p = 8; p < 23; p++) locals.push_back(p);
-    for (int p = 23; p < 31; p++) globals.push_back(p);
-    builder = new(num_groups, num_routers, $urandom % num_groups, $urandom % num_routers);
-    builder.set_ports(terminals, locals, globals, Cfg.loop_port);
-    cfg = builder.build();
+    cfg = product_cfg(num_groups, num_routers, $urandom % num_groups, $urandom % num_routers, Cfg.loop_port);
     cfg.mode[0] = mode_e'($urandom % 4);
     cfg.mode[1] = mode_e'($urandom % 4);
     cfg.ugal_threshold = 8'($urandom % 16);
     model = new(cfg, Cfg.loop_port);
+    decision_ref = new(cfg, Cfg.loop_port);
   endfunction
 
   always @(posedge clk) begin

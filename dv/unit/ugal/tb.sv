@@ -3,7 +3,7 @@
 module tb;
   import cj_pkg::*;
   import cj_route_model_pkg::*;
-  import cj_net_builder_pkg::*;
+  import cj_ugal_ref_pkg::*;
 
   localparam cfg_t Cfg = DefaultCfg;
   localparam int NumPorts = Cfg.num_ports;
@@ -88,6 +88,7 @@ module tb;
 
   // Reference state
   cj_route_model model;
+  cj_decision_ref decision_ref;
   int errors;
   longint cycle;
   int num_groups;
@@ -121,17 +122,12 @@ module tb;
     if (errors == 20) $fatal(1, "too many errors");
   endfunction
 
-  // Estimate of the specification, from one cycle's counts and handshake levels
+  // Estimate from one cycle's counts and handshake levels
   function automatic int spec_estimate(int port, int msg_class);
     int sum;
     sum = 0;
     for (int v = 3 * msg_class; v < 3 * msg_class + 3; v++) sum += int'(credit_used[port][v]);
-    if (sleep_req[port] || sleep_ack[port]) sum += int'(cfg.sleep_penalty);
-    return sum > 2047 ? 2047 : sum;
-  endfunction
-
-  function automatic bit ugal_detour(int minimal_estimate, int detour_estimate);
-    return 3 * minimal_estimate > 5 * detour_estimate + int'(cfg.ugal_threshold);
+    return estimate_of(sum, sleep_req[port] || sleep_ack[port], int'(cfg.sleep_penalty));
   endfunction
 
   function automatic int far_group(int port);
@@ -197,7 +193,8 @@ module tb;
       end
     end
     expect_divert = best >= 0
-        && ugal_detour(expected_estimate[history_index][head_port][head_class], best_estimate);
+        && ugal_detour(expected_estimate[history_index][head_port][head_class], best_estimate,
+                       int'(cfg.ugal_threshold));
     if (best < 0) no_candidate++;
     else if (expect_divert) diverted++;
     else kept_minimal++;
@@ -249,19 +246,11 @@ module tb;
     end
   endtask
 
-  function automatic route_state_t detour_state(int intermediate);
-    route_state_t state;
-    state = '0;
-    state.nonminimal = 1'b1;
-    state.intermediate = GroupWidth'(intermediate);
-    return state;
-  endfunction
-
   task automatic check_route(int c);
     pending_t item;
     route_result_t minimal;
-    bit detour_allowed;
-    int minimal_estimate;
+    string fault;
+    string outcome;
     if (!route_valid_out[c]) begin
       if (pending[c].size() > 0 && pending[c][0].due <= cycle) error($sformatf("class %0d: decision missing", c));
       return;
@@ -277,73 +266,23 @@ module tb;
       return;
     end
     if (minimal.drop) return;
-
-    detour_allowed = item.mode != ModeMinimal && int'(item.dst.group) != int'(cfg.group_id) && num_groups >= 3;
-    minimal_estimate = int'(route_estimate[minimal.port][c]);
-
-    if (route_state[c].nonminimal) begin
-      int intermediate;
-      route_result_t detour;
-      intermediate = int'(route_state[c].intermediate);
-      drawn[intermediate]++;
-      if (!detour_allowed) error($sformatf("class %0d mode %s to %p took a detour", c, item.mode.name(), item.dst));
-      if (intermediate == int'(cfg.group_id) || intermediate == int'(item.dst.group) || intermediate >= num_groups)
-        error($sformatf("intermediate group %0d for source %0d destination %0d of %0d groups", intermediate,
-                        cfg.group_id, item.dst.group, num_groups));
-      detour = model.here(item.dst, detour_state(intermediate));
-      if (int'(route_port[c]) != detour.port)
-        error($sformatf("detour through %0d left on port %0d, expected %0d", intermediate, route_port[c],
-                        detour.port));
-      if (route_state[c].progressive) error("detour marked progressive");
-      if (item.mode != ModeValiant && !ugal_detour(minimal_estimate, int'(route_estimate[detour.port][c])))
-        error($sformatf("UGAL detour with estimates %0d (port %0d) and %0d (port %0d), threshold %0d",
-                        minimal_estimate, minimal.port, route_estimate[detour.port][c], detour.port,
-                        cfg.ugal_threshold));
-      decisions[$sformatf("%s detour", item.mode.name())]++;
-    end else begin
-      bit could_stay;
-      if (int'(route_port[c]) != minimal.port)
-        error($sformatf("minimal route on port %0d, expected %0d", route_port[c], minimal.port));
-      if (route_state[c].intermediate != '0) error("minimal route with an intermediate group");
-      if (route_state[c].progressive != (detour_allowed && item.mode == ModeProgressive))
-        error($sformatf("class %0d mode %s to %p: progressive mark %0d", c, item.mode.name(), item.dst,
-                        route_state[c].progressive));
-      if (detour_allowed && item.mode == ModeValiant) error("Valiant packet routed minimally");
-
-      // The draw is hidden, so some eligible group must explain the minimal choice
-      if (detour_allowed && item.mode != ModeValiant) begin
-        could_stay = 0;
-        for (int g = 0; g < num_groups; g++) begin
-          route_result_t detour;
-          if (g == int'(cfg.group_id) || g == int'(item.dst.group)) continue;
-          detour = model.here(item.dst, detour_state(g));
-          if (!ugal_detour(minimal_estimate, int'(route_estimate[detour.port][c]))) could_stay = 1;
-        end
-        if (!could_stay)
-          error($sformatf("class %0d to %p stayed minimal although every detour was cheaper", c, item.dst));
-      end
-      decisions[$sformatf("%s minimal", item.mode.name())]++;
-    end
+    if (route_state[c].nonminimal) drawn[int'(route_state[c].intermediate)]++;
+    fault = decision_ref.check(item.dst, c, item.mode, int'(route_port[c]), route_state[c], 1, route_estimate,
+                               outcome);
+    if (fault != "") error($sformatf("class %0d to %p: %s", c, item.dst, fault));
+    decisions[outcome]++;
   endtask
 
   // Configuration of one phase
   function automatic void configure();
-    cj_net_builder builder;
-    int terminals[$];
-    int locals[$];
-    int globals[$];
-    for (int p = 0; p < 8; p++) terminals.push_back(p);
-    for (int p = 8; p < 23; p++) locals.push_back(p);
-    for (int p = 23; p < 31; p++) globals.push_back(p);
-    builder = new(num_groups, num_routers, $urandom % num_groups, $urandom % num_routers);
-    builder.set_ports(terminals, locals, globals, Cfg.loop_port);
-    cfg = builder.build();
+    cfg = product_cfg(num_groups, num_routers, $urandom % num_groups, $urandom % num_routers, Cfg.loop_port);
     cfg.mode[0] = mode_e'($urandom % 4);
     cfg.mode[1] = mode_e'($urandom % 4);
     cfg.ugal_threshold = ($urandom % 3 == 0) ? 8'($urandom) : 8'($urandom % 8);
     cfg.sleep_penalty = ($urandom % 4 == 0) ? CountWidth'($urandom) : CountWidth'($urandom % 64);
     if (tight) cfg.sleep_penalty = CountWidth'($urandom % 3);
     model = new(cfg, Cfg.loop_port);
+    decision_ref = new(cfg, Cfg.loop_port);
     $display("phase: group %0d router %0d of %0d x %0d, modes %s %s, threshold %0d, penalty %0d", cfg.group_id,
              cfg.router_id, num_groups, num_routers, cfg.mode[0].name(), cfg.mode[1].name(), cfg.ugal_threshold,
              cfg.sleep_penalty);

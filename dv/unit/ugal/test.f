@@ -5,4 +5,5 @@ rtl/router/cj_progressive.sv
 rtl/endpoint/cj_ep_route.sv
 dv/common/cj_route_model.sv
 dv/common/cj_net_builder.sv
+dv/common/cj_ugal_ref_pkg.sv
 dv/unit/ugal/tb.sv
