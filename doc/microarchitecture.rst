@@ -375,6 +375,11 @@ stalled for credits never holds a response back. On ejection, flits are reassemb
 interleave on the terminal link. Whole request packets go to the target side and response flits to the
 reorder buffer.
 
+cj_ep_netif itself holds little more than the wait clock for request ages. The injection side (staging,
+route decision, class interleave and the credit manager toward the router) is cj_ep_inject, and the ejection
+side (slot memories, reassembly, the queues toward the target and the reorder buffer, and credit return) is
+cj_ep_eject.
+
 Clock gating
 ~~~~~~~~~~~~
 

@@ -1,6 +1,8 @@
 -f rtl/router.f
 rtl/endpoint/cj_ep_target.sv
 rtl/endpoint/cj_ep_route.sv
+rtl/endpoint/cj_ep_inject.sv
+rtl/endpoint/cj_ep_eject.sv
 rtl/endpoint/cj_ep_netif.sv
 rtl/endpoint/cj_ep_ring.sv
 rtl/endpoint/cj_ep_split.sv

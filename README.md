@@ -35,7 +35,7 @@ runs at the product size, but only part of its scenarios pass so far (see the kn
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, ep_route, router_level |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
+| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif, cj_ep_inject, cj_ep_eject | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
 | Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback, group_level |
 
 The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
@@ -189,8 +189,8 @@ weakness found while testing.
   gate in the router and at the top level were checked by reading the RTL, not by a test.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
-- cj_input_port (about 710 lines), cj_ep_track (about 740) and cj_ep_netif (about 790) are over the team's
-  600-line guide for one module, and cj_regs sits just under it at 599.
+- cj_input_port (about 710 lines) and cj_ep_track (about 740) are over the team's 600-line guide for one
+  module, and cj_regs sits just under it at 599.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
