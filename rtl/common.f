@@ -8,3 +8,4 @@ rtl/common/cj_fifo.sv
 rtl/common/cj_skid.sv
 rtl/common/cj_rr_arb.sv
 rtl/common/cj_age_arb.sv
+rtl/common/cj_epoch_count.sv

@@ -927,6 +927,36 @@ module tb;
     if (loud != 0) board.error($sformatf("%0d enables rose with every link asleep", loud));
   endtask
 
+  // The downstream buffer of one output stops releasing, so its credits run out and heads for it
+  // wait in the input buffers for the whole stall, across one or more epochs of the time base.
+  // Heads sent later in the stall wait less and must not saturate.
+  task automatic run_stall();
+    int target;
+    int stall;
+    int spacing;
+    target = locals[0];
+    stall = 70000;
+    void'($value$plusargs("target=%d", target));
+    void'($value$plusargs("stall=%d", stall));
+    spacing = stall / (packets_per_port + 1);
+    setting[target].release_percent = 0;
+    setting[target].hold_cycles = 0;
+    for (int n = 0; n < 40; n++) push(make_packet(ins_of(n), target, 0));
+    for (int n = 0; n < packets_per_port; n++) begin
+      wait_cycles(spacing);
+      push(make_packet(ins_of(n), target, 0));
+    end
+    wait_cycles(stall - packets_per_port * spacing);
+    setting[target].release_percent = 100;
+    drain();
+  endtask
+
+  function automatic int ins_of(int n);
+    int ins[$];
+    for (int p = 0; p < NumPorts; p++) if (enabled(p) && cfg.port[p].role != RoleLoopback) ins.push_back(p);
+    return ins[n%ins.size()];
+  endfunction
+
   // Cycle watchdog
   initial begin
     max_cycles = 200000;
@@ -1010,6 +1040,7 @@ module tb;
       "progressive": run_progressive();
 
       "quiet": run_quiet();
+      "stall": run_stall();
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 

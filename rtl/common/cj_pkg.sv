@@ -10,7 +10,7 @@ package cj_pkg;
   localparam int unsigned TermWidth = 4;
   localparam int unsigned NodeWidth = GroupWidth + RouterWidth + TermWidth;
   localparam int unsigned AgeWidth = 16;
-  localparam int unsigned StampWidth = 16;
+  localparam int unsigned StampWidth = 18;
   localparam int unsigned RankWidth = 4;
   localparam int unsigned TagIndexWidth = 9;
   localparam int unsigned TagGenWidth = 7;

@@ -67,6 +67,7 @@ module cj_input_port #(
     logic               poison;
     logic               synthetic;
     logic [VcWidth-1:0] out_vc;
+    logic               stale;
   } read_t;
 
   function automatic logic [RankWidth-1:0] age_rank(logic [AgeWidth-1:0] age);
@@ -382,6 +383,24 @@ module cj_input_port #(
 
   assign granted = front[sa_grant_i.vc];
 
+  // Head counts per VC by stamp epoch
+  logic [NumVcs-1:0] stale_front;
+
+  cj_epoch_count #(
+      .NumQueues(NumVcs),
+      .Depth    (Depth)
+  ) u_epochs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .epoch_i     (time_i[AgeWidth]),
+      .advance_i   (time_i[AgeWidth-1:0] == '1),
+      .push_valid_i(keep && rx_head_q),
+      .push_queue_i(VcIndexWidth'(rx_vc_q)),
+      .pop_valid_i (sa_grant_i.valid && granted.info.head),
+      .pop_queue_i (VcIndexWidth'(sa_grant_i.vc)),
+      .stale_o     (stale_front)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
@@ -399,7 +418,8 @@ module cj_input_port #(
           tail: granted.info.tail,
           poison: granted.info.poison,
           synthetic: granted.synthetic,
-          out_vc: sa_grant_i.vc + VcWidth'(granted.info.up)
+          out_vc: sa_grant_i.vc + VcWidth'(granted.info.up),
+          stale: granted.info.head && stale_front[sa_grant_i.vc]
       };
     end
   end
@@ -565,6 +585,9 @@ module cj_input_port #(
   always_comb begin
     out_head = head_t'(read_data);
     {out_head.lookahead, out_head.route} = route_rdata;
+    if (out_q.stale) begin
+      out_head.age = '1;
+    end
   end
 
   assign xbar_flit_o.valid = out_valid_q;

@@ -37,7 +37,7 @@ module cj_output_port #(
   head_t                  head;
   logic                   take;
   logic                   send;
-  logic  [    AgeWidth:0] age_sum;
+  logic  [  StampWidth:0] age_sum;
   logic                   busy;
   logic                   timer_clear;
   logic                   armed_q;
@@ -58,10 +58,10 @@ module cj_output_port #(
   // Age on heads
   always_comb begin
     head     = head_t'(flit_i.data);
-    age_sum  = {1'b0, head.age} + (AgeWidth + 1)'(time_i - head.stamp);
+    age_sum  = (StampWidth + 1)'(head.age) + (StampWidth + 1)'(time_i - head.stamp);
     out_flit = flit_i;
     if (flit_i.head) begin
-      head.age      = age_sum[AgeWidth] ? MaxAge : age_sum[AgeWidth-1:0];
+      head.age      = age_sum[StampWidth:AgeWidth] != '0 ? MaxAge : age_sum[AgeWidth-1:0];
       head.stamp    = '0;
       out_flit.data = FlitWidth'(head);
     end
@@ -93,7 +93,7 @@ module cj_output_port #(
   assign busy         = busy_i || flit_i.valid || tx_valid_q;
   assign timer_clear  = busy || !link_up_i || idle_time_i == '0 || sleep_req_q || sleep_ack_i;
   assign idle_elapsed = armed_q ? time_i - idle_start_q : '0;
-  assign expired      = {1'b0, idle_elapsed} + 1'b1 >= {1'b0, idle_time_i};
+  assign expired      = {1'b0, idle_elapsed} + 1'b1 >= (StampWidth + 1)'(idle_time_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
