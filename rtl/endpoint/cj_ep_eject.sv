@@ -8,6 +8,7 @@ module cj_ep_eject #(
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic            [cj_pkg::StampWidth-1:0] wait_clock_i,
+    input  logic                                     epoch_advance_i,
     input  cj_pkg::flit_t                            rx_flit_i,
     output cj_pkg::credit_t                          rx_credit_o,
     output cj_pkg::flit_t                            eject_req_flit_o,
@@ -36,15 +37,16 @@ module cj_ep_eject #(
     logic [VcWidth-1:0]        vc;
     logic [1:0]                length;
     logic                      poison;
+    logic                      stale;
     logic [StampWidth-1:0]     stamp;
     logic [2:0][SlotWidth-1:0] slot;
   } desc_t;
 
   function automatic logic [AgeWidth-1:0] aged(logic [AgeWidth-1:0] age, logic [StampWidth-1:0] now,
                                                logic [StampWidth-1:0] stamp);
-    logic [AgeWidth:0] sum;
-    sum = {1'b0, age} + {1'b0, AgeWidth'(now - stamp)};
-    return sum[AgeWidth] ? '1 : sum[AgeWidth-1:0];
+    logic [StampWidth:0] sum;
+    sum = (StampWidth + 1)'(age) + (StampWidth + 1)'(now - stamp);
+    return sum[StampWidth:AgeWidth] != '0 ? '1 : sum[AgeWidth-1:0];
   endfunction
 
   logic                                  rx_valid_q;
@@ -131,17 +133,55 @@ module cj_ep_eject #(
     end
   end
 
+  // A head whose tail is late goes stale when the epoch comes round to the parity of its stamp
+  logic [NumVcs-1:0] asm_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_stale_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (rx_valid_q && rx_flit_q.head && rx_flit_q.vc == VcWidth'(v)) begin
+          asm_stale_q[v] <= 1'b0;
+        end else if (epoch_advance_i && asm_count_q[v] != '0
+            && asm_stamp_q[v][AgeWidth] != wait_clock_i[AgeWidth]) begin
+          asm_stale_q[v] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     desc_new = '0;
     desc_new.vc = rx_flit_q.vc;
     desc_new.length = asm_count_q[rx_flit_q.vc] + 2'd1;
     desc_new.poison = rx_flit_q.poison;
+    desc_new.stale = !rx_flit_q.head && asm_stale_q[rx_flit_q.vc];
     desc_new.stamp = rx_flit_q.head ? wait_clock_i : asm_stamp_q[rx_flit_q.vc];
     desc_new.slot = asm_slot_q[rx_flit_q.vc];
     desc_new.slot[asm_count_q[rx_flit_q.vc]] = rx_slot;
     desc_push = '0;
     desc_push[rx_class] = rx_valid_q && rx_flit_q.tail;
   end
+
+  // Request packets from their tail to the target handshake, by stamp epoch of the tail. Poisoned
+  // packets never reach the target, so they are not counted.
+  logic request_stale;
+
+  cj_epoch_count #(
+      .NumQueues(1),
+      .Depth    (Slots + OutDepth + 1)
+  ) u_epochs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .epoch_i     (wait_clock_i[AgeWidth]),
+      .advance_i   (epoch_advance_i),
+      .push_valid_i(desc_push[0] && !desc_new.poison),
+      .push_queue_i(1'b0),
+      .pop_valid_i (eject_req_flit_o.valid && eject_req_ready_i && eject_req_flit_o.head),
+      .pop_queue_i (1'b0),
+      .stale_o     (request_stale)
+  );
 
   // Class memories and readers
   for (genvar c = 0; c < NumClasses; c++) begin : g_eject
@@ -158,6 +198,7 @@ module cj_ep_eject #(
     logic                                      inflight_bank_q;
     logic  [       VcWidth-1:0]                inflight_vc_q;
     logic  [    StampWidth-1:0]                inflight_stamp_q;
+    logic                                      inflight_stale_q;
     logic  [               1:0][FlitWidth-1:0] bank_rdata;
     flit_t                                     out_push_flit;
     head_t                                     out_head;
@@ -213,6 +254,7 @@ module cj_ep_eject #(
         inflight_bank_q  <= read_slot[c][0];
         inflight_vc_q    <= desc.vc;
         inflight_stamp_q <= desc.stamp;
+        inflight_stale_q <= desc.stale;
       end
     end
 
@@ -236,8 +278,11 @@ module cj_ep_eject #(
     // Requests keep their stamp down to the target handshake, because a head can sit in the
     // output queue for as long as the target stalls.
     always_comb begin
-      out_head            = head_t'(bank_rdata[inflight_bank_q]);
-      out_head.stamp      = c == 0 ? inflight_stamp_q : '0;
+      out_head       = head_t'(bank_rdata[inflight_bank_q]);
+      out_head.stamp = c == 0 ? inflight_stamp_q : '0;
+      if (c == 0 && inflight_stale_q) begin
+        out_head.age = '1;
+      end
       out_push_flit       = '0;
       out_push_flit.valid = 1'b1;
       out_push_flit.head  = inflight_head_q;
@@ -267,7 +312,8 @@ module cj_ep_eject #(
       always_comb begin
         target_head = head_t'(out_flit.data);
         if (out_flit.head) begin
-          target_head.age   = aged(target_head.age, wait_clock_i, target_head.stamp);
+          target_head.age = request_stale ? '1 :
+              aged(target_head.age, wait_clock_i, target_head.stamp);
           target_head.stamp = '0;
         end
         eject_req_flit_o       = out_flit;

@@ -11,6 +11,7 @@ module cj_ep_inject #(
     input  logic                                         rst_ni,
     input  cj_pkg::router_cfg_t                          cfg_i,
     input  logic                [cj_pkg::StampWidth-1:0] wait_clock_i,
+    input  logic                                         epoch_advance_i,
     input  cj_pkg::flit_t                                inject_req_flit_i,
     output logic                                         inject_req_ready_o,
     input  cj_pkg::flit_t                                inject_rsp_flit_i,
@@ -39,9 +40,9 @@ module cj_ep_inject #(
 
   function automatic logic [AgeWidth-1:0] aged(logic [AgeWidth-1:0] age, logic [StampWidth-1:0] now,
                                                logic [StampWidth-1:0] stamp);
-    logic [AgeWidth:0] sum;
-    sum = {1'b0, age} + {1'b0, AgeWidth'(now - stamp)};
-    return sum[AgeWidth] ? '1 : sum[AgeWidth-1:0];
+    logic [StampWidth:0] sum;
+    sum = (StampWidth + 1)'(age) + (StampWidth + 1)'(now - stamp);
+    return sum[StampWidth:AgeWidth] != '0 ? '1 : sum[AgeWidth-1:0];
   endfunction
 
   // Source route decisions, filled in per class below
@@ -217,13 +218,31 @@ module cj_ep_inject #(
   assign send               = |send_ok;
   assign send_class         = (&send_ok) ? !last_class_q : send_ok[1];
 
+  // Request heads in staging by stamp epoch
+  logic request_stale;
+
+  cj_epoch_count #(
+      .NumQueues(1),
+      .Depth    (StageDepth)
+  ) u_epochs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .epoch_i     (wait_clock_i[AgeWidth]),
+      .advance_i   (epoch_advance_i),
+      .push_valid_i(g_inject[0].d2_valid_q && g_inject[0].d2_flit_q.head),
+      .push_queue_i(1'b0),
+      .pop_valid_i (stage_pop[0] && stage_front[0].flit.head),
+      .pop_queue_i (1'b0),
+      .stale_o     (request_stale)
+  );
+
   always_comb begin
     head_t head;
     send_flit = stage_front[send_class].flit;
     head = head_t'(send_flit.data);
     if (send_flit.head) begin
       if (send_class == ClassRequest) begin
-        head.age = aged(head.age, wait_clock_i, head.stamp);
+        head.age = request_stale ? '1 : aged(head.age, wait_clock_i, head.stamp);
       end
       head.stamp = '0;
     end

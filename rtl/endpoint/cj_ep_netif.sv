@@ -40,15 +40,18 @@ module cj_ep_netif #(
 
   import cj_pkg::*;
 
-  logic inject_waiting;
-  logic inject_idle;
-  logic eject_waiting;
-  logic eject_idle;
+  logic                  inject_waiting;
+  logic                  inject_idle;
+  logic                  eject_waiting;
+  logic                  eject_idle;
 
   // Wait clock for request ages. It runs only while a request waits in this module, and a packet
-  // is charged now minus its stamp, which is exact because the clock never stops under it. A wait
-  // of more than 65,535 cycles in one queue wraps and is undercharged.
+  // is charged now minus its stamp, which is exact because the clock never stops under it. Its bit
+  // 16 is the epoch by which both sides find heads that waited too long for the difference.
   logic [StampWidth-1:0] wait_clock_q;
+  logic                  epoch_advance;
+
+  assign epoch_advance = (inject_waiting || eject_waiting) && wait_clock_q[AgeWidth-1:0] == '1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,6 +69,7 @@ module cj_ep_netif #(
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .wait_clock_i      (wait_clock_q),
+      .epoch_advance_i   (epoch_advance),
       .inject_req_flit_i (inject_req_flit_i),
       .inject_req_ready_o(inject_req_ready_o),
       .inject_rsp_flit_i (inject_rsp_flit_i),
@@ -86,6 +90,7 @@ module cj_ep_netif #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .wait_clock_i     (wait_clock_q),
+      .epoch_advance_i  (epoch_advance),
       .rx_flit_i        (rx_flit_i),
       .rx_credit_o      (rx_credit_o),
       .eject_req_flit_o (eject_req_flit_o),

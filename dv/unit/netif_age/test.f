@@ -1,0 +1,2 @@
+-f rtl/endpoint.f
+dv/unit/netif_age/tb.sv
