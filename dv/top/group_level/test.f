@@ -1,6 +1,7 @@
 --hierarchical
 --output-groups 24
 --build-jobs 1
+-MAKEFLAGS OPT_FAST=-O1
 dv/top/group_level/group.vlt
 -f rtl/cj_dfr.f
 +incdir+dv/top
