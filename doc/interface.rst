@@ -214,8 +214,8 @@ Bits       Field           Meaning
 207:204    qos             AXI qos of the request
 209:208    resp            AXI response code (responses)
 210        poison          zero in this release, ignored by receivers
-226:211    stamp           router-internal, zero on every link
-255:227    reserved        zero
+228:211    stamp           router-internal, zero on every link
+255:229    reserved        zero
 =========  ==============  ======================================================================
 
 A response carries the tag and line of its request, with dst and src swapped. Receivers ignore mask, prot,
@@ -419,7 +419,7 @@ keep the sleep request high, which needs no clock.
 =================================  ============  ===============================================================
 Structure                          Module        Reason it stays clocked
 =================================  ============  ===============================================================
-time base (16 bits)                cj_router     Heads are stamped with it and idle timers compare against it, so
+time base (18 bits)                cj_router     Heads are stamped with it and idle timers compare against it, so
                                                  it must count every cycle. Ages and idle times are differences.
 sleep-time base (32 bits)          cj_regs       It advances while any acknowledge is high, and each port's
                                                  ``SLEEP_CYCLES`` is a stamp taken against it, so no per-port
@@ -517,6 +517,12 @@ initiator from ever reaching memory, software must program
 where C is the sum of the link delays (cable and link layer, one direction) and R the number of router
 traversals of the longest request path in the network. A Valiant path crosses at most six routers. With
 ``TIMEOUT`` = 0 the rule does not apply.
+
+An age saturates at 65,535 and never wraps, however long the request waits. A request that has waited
+65,536 cycles or more in one router or one endpoint arrives with age 65,535, so the target drops it whatever
+``LIFETIME`` is programmed. This holds for any wait in an input buffer or an endpoint queue. A head waits in
+a column buffer only while its output wakes, and the age stays exact there for up to 131,072 cycles, which
+only a link that breaks its wake bound can exceed.
 
 Registers
 ---------

@@ -248,6 +248,7 @@ Output port and power
 cj_output_port loads the transmit register only with valid flits. On a head it adds (time - stamp) to the
 age, saturating, and clears the stamp. The stamp was taken when the head was written into the input buffer,
 so the age covers the buffer, the allocators, the crossbar and any wait in a column buffer for a waking link.
+A head that waited too long in its input VC arrives already marked with age 65,535 (see `Request ages`_).
 
 The port is busy while any of its output VCs is held, a flit for it is in the crossbar or the transmit
 register, an allocation request names it, or a receive register holds a head for it. After ``IDLE_TIME``
@@ -290,7 +291,7 @@ behind it.
 Inside a region the usual rules still hold. Pipeline and datapath registers load only with valid data,
 credit counters only on a draw or a credit, crossbar row and column registers only on a grant, and SRAM chip
 enables are low except on an access (an assertion in cj_input_port checks the bank enables). The only router
-register outside every gate is the 16-bit time base. Idle timers and sleep time are both differences against
+register outside every gate is the 18-bit time base. Idle timers and sleep time are both differences against
 a time base, so nothing counts cycles per port. The interface specification lists the structures of the node
 that stay clocked when it idles.
 
@@ -435,6 +436,49 @@ The enables start at input pins (AXI valids, flit and credit valids) or at secti
 of the gate, which closes at the rising edge, so they have most of a cycle. Assertions inside a gated section
 sample on its gated clock and cannot see anything in a gated cycle. The endpoint_power test checks those
 cycles from the outside.
+
+Request ages
+------------
+
+A request's age grows by every cycle it waits in a router or an endpoint. Each place that holds heads
+stamps a head with a free-running count as it comes in and adds (count - stamp) to the age as it leaves,
+saturating at 65,535. In the router the count is the 18-bit time base. The input port stamps the head at
+buffer write and the output port charges it at the transmit register. In the endpoint's network interface
+the count is the wait clock, which runs only while a request waits there.
+
+A plain difference would wrap after 65,536 cycles. We call bit 16 of the count the epoch, and every queue
+that heads wait in keeps cj_epoch_count beside it. It counts the queue's heads by the parity of the epoch
+they were stamped in. Heads leave a queue in the order they came, so when the epoch advances onto a parity
+that still has heads counted, those heads are the oldest in the queue and were stamped at least 65,537
+cycles ago. Their count moves to a stale count, and the next that many heads to leave are stale and get age
+65,535. A head that is not stale has waited less than two epochs in the queue, which the 18-bit difference
+covers with room to spare. Heads that are not stale come from the current epoch or the one before, older
+ones first, so the counter knows the parity of the head that leaves without storing it.
+
+==============================  ==========================  ================================================
+Queue                           Counted in                  A stale head
+==============================  ==========================  ================================================
+router input VC                 cj_input_port, per VC       gets age 65,535 as it is read after its grant
+endpoint injection staging      cj_ep_inject                gets age 65,535 as it is sent
+endpoint reassembly             cj_ep_eject, a flag per VC  keeps the mark in the ejection queue
+endpoint queue to the target    cj_ep_eject                 gets age 65,535 at the target handshake
+==============================  ==========================  ================================================
+
+Reassembly holds at most one packet per VC, so a flag per VC does the job there. It is set when the epoch
+advances onto the parity of the stamp of a head whose tail has not arrived. A stale head's time in the
+later queues no longer matters, and for the others the queue to the target stamps by tail arrival for its
+counts and keeps the head's own stamp for the charge.
+
+For example, VC 2 of an input port receives head A at time 0x0F000 (epoch 0) and head B at 0x1F000 (epoch
+1), and the output they need has no credit. When the time base reaches 0x20000 the epoch is 2, whose parity
+has one head counted, so A is now stale. Both leave at 0x21000. A leaves with age 65,535, and B gets the
+0x2000 cycles since its stamp.
+
+After its grant a head still crosses the crossbar, and it waits there only while its output wakes. The
+stamp covers that too, because the input wait of a head that is not stale is below 131,072 cycles and the
+wake bound keeps the column buffer wait far below another 131,072. The counts load only when a head comes
+or leaves or when the epoch advances with heads of the older parity counted, so they follow the idle-power
+rules of the region they sit in.
 
 Loopback and registers
 ----------------------

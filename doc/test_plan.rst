@@ -52,6 +52,12 @@ between two packets for one output over every phase of the idle timer, with idle
 that no sleep request rises once the second head has passed the receive register. The ready scenario holds
 flits in one input behind a stalled output and checks link ready before and after the drain.
 
+The stall scenario stops the downstream buffer of one local output from releasing, so heads for it wait in
+the input buffers for 70,000 or 280,000 cycles, and more heads join them at intervals during the stall. Every
+head's age on the link must lie within the scoreboard's window of its sent age plus its time in the router,
+saturated at 65,535. A wait of 280,000 cycles wraps even the 18-bit stamp difference, so only the stale
+marking can saturate it.
+
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
 checks the port, VC and rewritten head, the hop latency (9 cycles, or the wake bound plus one for a sleeping
@@ -77,6 +83,13 @@ answers out of order with random backpressure and error codes. With ``+mem_inter
 also interleaves the read data of up to eight IDs beat by beat. It checks lifetime drops, the same-line write
 hold at the memory port, per-VC ejection reassembly, flit-by-flit injection across classes, and route drops
 of a request and a response in the same cycle, each counted.
+
+netif_age holds request heads in each queue of the network interface for up to 300,000 cycles: in
+injection staging behind withheld credits, in the queue to the target while the target is kept from taking
+them, and in reassembly while a write's body flits are held back. Heads join the queues at intervals, so
+some waits cross an epoch of the wait clock without reaching 65,536 cycles. Every age is checked against
+the sent age plus the wait, saturated at 65,535, and the target side (``LIFETIME`` 65,535) must drop exactly
+the requests whose age saturated and pass the others to the memory.
 
 endpoint_power checks the endpoint clock gates. It runs three gated endpoints beside three twins whose gates
 are forced open, all fed the same inputs, and fails on any cycle in which an output of a gated endpoint differs

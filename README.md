@@ -30,12 +30,12 @@ runs at the product size, but only part of its scenarios pass so far (see the kn
 
 | Unit | Modules | Tests |
 |---|---|---|
-| Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb | common_fifo, common_skid, common_arb, common_mem |
+| Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb, cj_epoch_count | common_fifo, common_skid, common_arb, common_mem |
 | Input port | cj_input_port, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, ep_route, router_level |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif, cj_ep_inject, cj_ep_eject | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
+| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif, cj_ep_inject, cj_ep_eject | track_reorder, ep_target_netif, netif_age, endpoint_level, endpoint_power |
 | Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback, group_level |
 
 The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
@@ -179,10 +179,9 @@ weakness found while testing.
   variant of cj_rf_1r1w.
 - make pnr, formal (SymbiYosys), coverage and the idle-power run (gate-level activity, report_power at the
   typical corner) are not set up.
-- Ages are kept as differences of 16-bit time stamps (the router's output port and the endpoint's network
-  interface), so a wait of more than 65,535 cycles in one router or one endpoint queue is undercharged and an
-  expired request can still execute. A saturating scheme needs per-VC counts of buffered heads by stamp epoch,
-  carried into the column buffers, and is not built.
+- A head's age stays exact in a column buffer for up to 131,072 cycles, after which the 18-bit stamp
+  difference wraps. Only a link that holds its sleep acknowledge that long past its wake bound can keep a head
+  there so long, which breaks the link contract. No test holds a link asleep past its wake bound.
 - In cj_regs the PREADY and interrupt registers load every cycle, although their values change only on an
   event, which the interface specification (Idle power) does not allow. The quiet checks watch only the
   enables of the clock-gate, SRAM and register-file wrappers, so they cannot see them. Registers outside every
