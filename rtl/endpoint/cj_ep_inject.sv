@@ -40,8 +40,10 @@ module cj_ep_inject #(
 
   function automatic logic [AgeWidth-1:0] aged(logic [AgeWidth-1:0] age, logic [StampWidth-1:0] now,
                                                logic [StampWidth-1:0] stamp);
-    logic [StampWidth:0] sum;
-    sum = (StampWidth + 1)'(age) + (StampWidth + 1)'(now - stamp);
+    logic [StampWidth-1:0] waited;
+    logic [  StampWidth:0] sum;
+    waited = now - stamp;
+    sum = (StampWidth + 1)'(age) + (StampWidth + 1)'(waited);
     return sum[StampWidth:AgeWidth] != '0 ? '1 : sum[AgeWidth-1:0];
   endfunction
 

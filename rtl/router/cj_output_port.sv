@@ -37,6 +37,7 @@ module cj_output_port #(
   head_t                  head;
   logic                   take;
   logic                   send;
+  logic  [StampWidth-1:0] waited;
   logic  [  StampWidth:0] age_sum;
   logic                   busy;
   logic                   timer_clear;
@@ -58,7 +59,8 @@ module cj_output_port #(
   // Age on heads
   always_comb begin
     head     = head_t'(flit_i.data);
-    age_sum  = (StampWidth + 1)'(head.age) + (StampWidth + 1)'(time_i - head.stamp);
+    waited   = time_i - head.stamp;
+    age_sum  = (StampWidth + 1)'(head.age) + (StampWidth + 1)'(waited);
     out_flit = flit_i;
     if (flit_i.head) begin
       head.age      = age_sum[StampWidth:AgeWidth] != '0 ? MaxAge : age_sum[AgeWidth-1:0];

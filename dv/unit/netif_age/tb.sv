@@ -95,6 +95,7 @@ module tb;
   longint cycle = 0;
   int errors = 0;
   int checks = 0;
+  bit quiet = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -119,7 +120,7 @@ module tb;
     if (seen < low || seen > high)
       fail($sformatf("%s: age %0d after a wait of %0d from %0d, expected %0d..%0d", where, seen, waited,
                      sent, low, high));
-    else $display("%s: age %0d after a wait of %0d from %0d", where, seen, waited, sent);
+    else if (!quiet) $display("%s: age %0d after a wait of %0d from %0d", where, seen, waited, sent);
   endfunction
 
   function automatic void build_cfg();
@@ -441,6 +442,21 @@ module tb;
     settle();
   endtask
 
+  // Back-to-back requests while one request is held toward the target. The wait clock then runs
+  // without a gap through a wrap of all its bits, with short waits in flight across it.
+  task automatic stream(longint span);
+    quiet = 1;
+    set_hold(hold_eject, 1);
+    queue_request(0, 0, 0);
+    for (longint t = 0; t < span; t++) begin
+      if (inject_next.size() < 4) queue_inject(0);
+      wait_cycles(1);
+    end
+    set_hold(hold_eject, 0);
+    settle();
+    quiet = 0;
+  endtask
+
   initial begin
     build_cfg();
     wait_cycles(5);
@@ -465,6 +481,7 @@ module tb;
     body_hold(140_000, 0);
     body_hold(300_000, 0);
     body_hold(2_000, 10);
+    stream(270_000);
 
     if (drops_seen != expected_drops)
       fail($sformatf("%0d lifetime drops, the reference expects %0d", drops_seen, expected_drops));

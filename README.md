@@ -188,7 +188,7 @@ weakness found while testing.
   gate in the router and at the top level were checked by reading the RTL, not by a test.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
-- cj_input_port (about 710 lines) and cj_ep_track (about 740) are over the team's 600-line guide for one
+- cj_input_port (about 730 lines) and cj_ep_track (about 740) are over the team's 600-line guide for one
   module, and cj_regs sits just under it at 599.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
