@@ -89,7 +89,8 @@ injection staging behind withheld credits, in the queue to the target while the 
 them, and in reassembly while a write's body flits are held back. Heads join the queues at intervals, so
 some waits cross an epoch of the wait clock without reaching 65,536 cycles. Every age is checked against
 the sent age plus the wait, saturated at 65,535, and the target side (``LIFETIME`` 65,535) must drop exactly
-the requests whose age saturated and pass the others to the memory.
+the requests whose age saturated and pass the others to the memory. A last phase streams requests through a
+full wrap of the 18-bit wait clock, and each must still be charged only its few cycles.
 
 endpoint_power checks the endpoint clock gates. It runs three gated endpoints beside three twins whose gates
 are forced open, all fed the same inputs, and fails on any cycle in which an output of a gated endpoint differs
