@@ -441,12 +441,16 @@ package group_pkg;
     last.cable = cable;
   endfunction
 
-  // Sleep time and wakes of one output as the node samples its handshake
+  // Sleep time and wakes of one output, from the levels on the node's pins in each cycle. A wake is a request
+  // that is high in cycle c - 1 and low in cycle c while the acknowledge is high in cycle c, so an
+  // acknowledge rising in the cycle the request falls makes one.
   class group_sleep_meter;
     int cycles;
     int wakes;
+    int rising_wakes;
     int asleep;
     logic last_request;
+    logic last_ack;
 
     function new();
       reset();
@@ -455,19 +459,26 @@ package group_pkg;
     function void reset();
       cycles = 0;
       wakes = 0;
+      rising_wakes = 0;
       asleep = 0;
       last_request = 0;
+      last_ack = 0;
     endfunction
 
     function void sample(logic request, logic ack);
-      if (ack) asleep++;
-      if (last_request && !request && ack) wakes++;
-      last_request = request;
-    endfunction
+      if (last_request && !request && ack) begin
+        wakes++;
+        if (!last_ack) rising_wakes++;
+      end
 
-    function void ack_fell();
-      cycles += asleep;
-      asleep = 0;
+      // Sleep cycles are added in the first cycle with the acknowledge low
+      if (ack) asleep++;
+      else if (last_ack) begin
+        cycles += asleep;
+        asleep = 0;
+      end
+      last_request = request;
+      last_ack = ack;
     endfunction
   endclass
 
@@ -668,9 +679,7 @@ package group_pkg;
 
       // Sleep acknowledge within the wake bound
       for (int e = 0; e < 2; e++) begin
-        meter[e].sample(sleep_req[e], sleep_ack[e]);
         if (!up) begin
-          if (sleep_ack[e]) meter[e].ack_fell();
           sleep_ack[e] = 0;
           ack_armed[e] = 0;
           wake_armed[e] = 0;
@@ -691,7 +700,6 @@ package group_pkg;
           if (now >= ack_due[e]) begin
             sleep_ack[e] = 0;
             wake_armed[e] = 0;
-            meter[e].ack_fell();
           end
         end
       end
@@ -1202,9 +1210,7 @@ package group_pkg;
       end
 
       // Sleep handshake of the global port
-      meter.sample(sleep_req, sleep_ack);
       if (!up) begin
-        if (sleep_ack) meter.ack_fell();
         sleep_ack = 0;
         ack_armed = 0;
         wake_armed = 0;
@@ -1225,7 +1231,6 @@ package group_pkg;
         if (now >= ack_due) begin
           sleep_ack = 0;
           wake_armed = 0;
-          meter.ack_fell();
         end
       end
 

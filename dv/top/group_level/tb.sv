@@ -64,7 +64,6 @@ module tb;
   bit running;
   int cycles_out_of_reset;
   int cycles_in_reset = 0;
-  int idle_time;
 
   // Hop latency at transit routers
   longint rx_seen[longint];
@@ -122,6 +121,15 @@ module tb;
   endfunction
 
   function automatic void step_links();
+    // Sleep counters from the levels on the pins in this cycle
+    if (rst_n) begin
+      foreach (link[l])
+      for (int e = 0; e < 2; e++)
+      link[l].meter[e].sample(sleep_req[link[l].router[e]][link[l].port[e]], sleep_ack[link[l].router[e]][link[l].port[e]]);
+      foreach (remote[j]) remote[j].meter.sample(sleep_req[remote[j].router][remote[j].port],
+                                                 sleep_ack[remote[j].router][remote[j].port]);
+    end
+
     foreach (link[l]) begin
       flit_t flits[2];
       credit_t credits[2];
@@ -220,7 +228,6 @@ module tb;
     remote_expect.forget_all();
     counts.clear();
     sighting.delete();
-    idle_time = 0;
     rst_n = 1'b0;
     for (int r = 0; r < NumRouters; r++) begin
       for (int t = 0; t < TermsUsed; t++) begin
@@ -380,7 +387,7 @@ module tb;
     late_read = 0;
     lifetime_read = 0;
     for (int r = 0; r < NumRouters; r++) begin
-      // Minimal routing only, and no reference for bank conflicts
+      // Minimal routing only
       if (!route_checked) begin
         compare(r, 12'h400, router_op[r][0].read_data, 0, "NONMINIMAL");
         compare(r, 12'h404, router_op[r][1].read_data, 0, "PROGRESSIVE");
@@ -402,7 +409,7 @@ module tb;
       end
 
       for (int p = 0; p < 32; p++) begin
-        int pins_in, pins_out, sleep_cycles, wakes, slack;
+        int pins_in, pins_out, sleep_cycles, wakes, rising_wakes, slack;
         bit pins;
         logic [31:0] flits_in, flits_out;
         flits_in = port_op[r][p][0].read_data;
@@ -420,6 +427,7 @@ module tb;
         pins = 0;
         sleep_cycles = 0;
         wakes = 0;
+        rising_wakes = 0;
         foreach (link[l])
         for (int e = 0; e < 2; e++)
         if (link[l].router[e] == r && link[l].port[e] == p) begin
@@ -428,6 +436,7 @@ module tb;
           pins_out = link[l].flits_out[e];
           sleep_cycles = link[l].meter[e].cycles;
           wakes = link[l].meter[e].wakes;
+          rising_wakes = link[l].meter[e].rising_wakes;
         end
         foreach (remote[j])
         if (remote[j].router == r && remote[j].port == p) begin
@@ -436,6 +445,7 @@ module tb;
           pins_out = remote[j].flits_out;
           sleep_cycles = remote[j].meter.cycles;
           wakes = remote[j].meter.wakes;
+          rising_wakes = remote[j].meter.rising_wakes;
         end
         if (pins) begin
           if (flits_in > 32'(pins_in) || flits_in < 32'(pins_in - slack))
@@ -445,11 +455,22 @@ module tb;
           compare(r, 12'h604 + 12'(16 * p), flits_out, pins_out, $sformatf("port %0d FLITS_OUT (pins)", p));
         end
 
-        // Ports inside the node have no link layer we can see, so their sleep counts are known only with sleep off
-        if (pins || (p >= 8 && p < 31) || idle_time == 0) begin
-          compare(r, 12'h608 + 12'(16 * p), port_op[r][p][2].read_data, sleep_cycles, $sformatf("port %0d SLEEP_CYCLES", p));
-          compare(r, 12'h60C + 12'(16 * p), port_op[r][p][3].read_data, wakes, $sformatf("port %0d WAKES", p));
-        end
+        // Terminal and loopback ports never sleep, and a port without a link never sees an acknowledge
+        compare(r, 12'h608 + 12'(16 * p), port_op[r][p][2].read_data, sleep_cycles, $sformatf("port %0d SLEEP_CYCLES", p));
+        compare(r, 12'h60C + 12'(16 * p), port_op[r][p][3].read_data, wakes,
+                $sformatf("port %0d WAKES (%0d of them with the acknowledge rising as the request fell)", p,
+                          rising_wakes));
+      end
+
+      // Every write held in a bellow is a flit written into an input buffer
+      begin
+        longint written;
+        written = 0;
+        for (int p = 0; p < 32; p++) written += longint'(port_op[r][p][0].read_data);
+        if (longint'(router_op[r][2].read_data) > written)
+          fail($sformatf("router %0d: BELLOW_CONFLICTS %0d, but only %0d flits written into input buffers", r,
+                         router_op[r][2].read_data, written));
+        else pass_check();
       end
     end
 
@@ -567,7 +588,6 @@ module tb;
       void'(apb[r].push(1, 12'h024, 24, 0));
     end
     wait_apb();
-    idle_time = 24;
 
     // Mixed traffic, mostly remote, some errors
     for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].error_percent = 5;
@@ -816,7 +836,6 @@ module tb;
     write_all(12'h030, timeout);
     write_all(12'h028, 16);
     write_all(12'h024, 8);
-    idle_time = 8;
     counts.flits_known = 0;
     counts.timeouts_known = 0;
     for (int r = 0; r < NumRouters; r++)
