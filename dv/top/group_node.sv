@@ -17,7 +17,12 @@ module group_node (
     output logic                [30:8] link_sleep_req_o,
     input  logic                [30:8] link_sleep_ack_i,
     input  logic                [30:8] link_up_i,
-    output logic                [30:8] link_ready_o
+    output logic                [30:8] link_ready_o,
+    input  logic                       quiet_watch_i,
+    output int                         quiet_gate_probes_o,
+    output int                         quiet_sram_probes_o,
+    output int                         quiet_file_probes_o,
+    output int                         quiet_enables_o
 );
 
   cj_dfr u_dfr (
@@ -39,5 +44,15 @@ module group_node (
       .link_up_i       (link_up_i),
       .link_ready_o    (link_ready_o)
   );
+
+  // The quiet probes bind inside this block, which keeps its own copy of group_quiet_pkg, so the window and
+  // the totals pass through ports
+  always_comb group_quiet_pkg::watching = quiet_watch_i;
+  assign quiet_gate_probes_o = group_quiet_pkg::gate_probes;
+  assign quiet_sram_probes_o = group_quiet_pkg::sram_probes;
+  assign quiet_file_probes_o = group_quiet_pkg::file_probes;
+  assign quiet_enables_o     = group_quiet_pkg::enables_high;
+
+  always @(negedge quiet_watch_i) group_quiet_pkg::list_loud();
 
 endmodule

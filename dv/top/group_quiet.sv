@@ -5,14 +5,30 @@ package group_quiet_pkg;
   int watched[string];
   int loud[string];
 
+  // Totals for a Verilator hierarchical block, whose copy of this package is its own and is read through ports
+  int gate_probes;
+  int sram_probes;
+  int file_probes;
+  int enables_high;
+
   function automatic void add_probe(string kind);
     if (watched.exists(kind)) watched[kind]++;
     else watched[kind] = 1;
+    case (kind)
+      "clock gate": gate_probes++;
+      "SRAM chip": sram_probes++;
+      default: file_probes++;
+    endcase
   endfunction
 
   function automatic void enable_seen(string name);
+    enables_high++;
     if (loud.exists(name)) loud[name]++;
     else loud[name] = 1;
+  endfunction
+
+  function automatic void list_loud();
+    foreach (loud[name]) $display("quiet: %s high in %0d cycles", name, loud[name]);
   endfunction
 
   function automatic void open_window();

@@ -7,6 +7,11 @@ module tb;
   localparam int NumLocalLinks = NumRouters * (NumRouters - 1) / 2;
   localparam int UsedPorts[5] = '{8, 9, 10, 23, 24};
 
+  // Clock gates of the router (input, allocator slice, column group and output per port, status, 256 column
+  // buffers) and of eight endpoints with five sections each, and the payload and reorder SRAM banks
+  localparam int QuietGates = 4 * 32 + 1 + 256 + 8 * 5;
+  localparam int QuietSrams = 2 * 32 + 2 * 8;
+
   // Defined from time zero, so that no clock or reset edge reaches the nodes before the first reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -30,6 +35,11 @@ module tb;
   logic [30:8] sleep_ack[NumRouters];
   logic [30:8] link_up[NumRouters];
   logic [30:8] link_ready[NumRouters];
+  logic quiet_watch;
+  int quiet_gate_probes[NumRouters];
+  int quiet_sram_probes[NumRouters];
+  int quiet_file_probes[NumRouters];
+  int quiet_enables[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
     group_node u_node (
@@ -49,7 +59,12 @@ module tb;
         .link_sleep_req_o(sleep_req[r]),
         .link_sleep_ack_i(sleep_ack[r]),
         .link_up_i       (link_up[r]),
-        .link_ready_o    (link_ready[r])
+        .link_ready_o    (link_ready[r]),
+        .quiet_watch_i      (quiet_watch),
+        .quiet_gate_probes_o(quiet_gate_probes[r]),
+        .quiet_sram_probes_o(quiet_sram_probes[r]),
+        .quiet_file_probes_o(quiet_file_probes[r]),
+        .quiet_enables_o    (quiet_enables[r])
     );
   end
 
@@ -739,24 +754,67 @@ module tb;
     end
   endtask
 
+  // Nothing on the lanes and every credit home
+  function automatic bit links_idle();
+    foreach (link[l]) begin
+      if (!link[l].flushed()) return 0;
+      for (int e = 0; e < 2; e++) for (int v = 0; v < NumVcs; v++) if (link[l].used[e][v] != 0) return 0;
+    end
+    foreach (remote[j])
+    if (remote[j].out_queue.size() != 0 || remote[j].cable_flit.size() != 0 || remote[j].credit_cable.size() != 0 ||
+        remote[j].credits_owed.size() != 0)
+      return 0;
+    foreach (remote[j]) for (int v = 0; v < NumVcs; v++) if (remote[j].used[v] != 0 || remote[j].out_used[v] != 0) return 0;
+    return 1;
+  endfunction
+
+  // Probes bound in every node, at least the clock gates and SRAMs that the microarchitecture lists
+  function automatic void check_quiet_probes();
+    for (int r = 0; r < NumRouters; r++) begin
+      $display("quiet: router %0d has %0d clock gate, %0d SRAM and %0d register file probes", r, quiet_gate_probes[r],
+               quiet_sram_probes[r], quiet_file_probes[r]);
+      if (quiet_gate_probes[r] < QuietGates || quiet_sram_probes[r] < QuietSrams || quiet_file_probes[r] == 0)
+        fail($sformatf("router %0d: probes missing, %0d clock gates (at least %0d), %0d SRAMs (at least %0d), %0d register files",
+                       r, quiet_gate_probes[r], QuietGates, quiet_sram_probes[r], QuietSrams, quiet_file_probes[r]));
+      else if (quiet_gate_probes[r] != quiet_gate_probes[0] || quiet_sram_probes[r] != quiet_sram_probes[0] ||
+               quiet_file_probes[r] != quiet_file_probes[0])
+        fail($sformatf("router %0d: probe counts differ from router 0", r));
+      else pass_check();
+    end
+  endfunction
+
   // Traffic, then every link asleep, then a window in which no enable may rise
   task automatic run_quiet();
-    int window;
+    int window, loud;
+    int start_count[NumRouters];
     bit asleep;
     window = 5000;
     void'($value$plusargs("quiet_window=%d", window));
+    check_quiet_probes();
     for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, 12'h024, 24, 0));
     wait_apb();
     set_masters('{1, 3, 0, 0, 1}, bursts);
     wait_traffic();
     do begin
       @(posedge clk);
-      asleep = 1;
+      asleep = links_idle();
       for (int r = 0; r < NumRouters; r++) foreach (UsedPorts[i]) if (!sleep_ack[r][UsedPorts[i]]) asleep = 0;
     end while (!asleep);
-    group_quiet_pkg::open_window();
-    repeat (window) @(posedge clk);
-    if (group_quiet_pkg::close_window(window) != 0) fail("enables rose with traffic stopped and links asleep");
+
+    // The probes sample at the rising edges between these two falling edges
+    @(negedge clk);
+    for (int r = 0; r < NumRouters; r++) start_count[r] = quiet_enables[r];
+    quiet_watch = 1'b1;
+    repeat (window) @(negedge clk);
+    quiet_watch = 1'b0;
+    @(negedge clk);
+
+    loud = 0;
+    for (int r = 0; r < NumRouters; r++) begin
+      $display("quiet: router %0d, %0d enable samples high in %0d cycles", r, quiet_enables[r] - start_count[r], window);
+      loud += quiet_enables[r] - start_count[r];
+    end
+    if (loud != 0) fail("enables rose with traffic stopped and links asleep");
     else pass_check();
   endtask
 
@@ -890,6 +948,7 @@ module tb;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     running = 0;
+    quiet_watch = 1'b0;
     record_hops = 0;
     cycle = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "local";
