@@ -1096,7 +1096,8 @@ package group_pkg;
       end
     endfunction
 
-    // Counts for a head as it reaches the node's pins with the link up
+    // Counts for a head as it reaches the node's pins with the link up. Only a request for one of our own
+    // clusters is answered here, because transit between two remote groups passes through unanswered.
     function void count_head(head_t head, packet_e kind);
       int target_router, target_term;
       counts.walk(router, port, head.src, head.dst, int'(head.length));
@@ -1105,7 +1106,7 @@ package group_pkg;
       if (head.kind[1]) begin
         if (kind == PacketLate) counts.late[target_router][target_term]++;
       end else if (kind == PacketAged) counts.lifetime_drops[target_router][target_term]++;
-      else if (kind == PacketNormal)
+      else if (kind == PacketNormal && int'(head.dst.group) == own_group)
         counts.walk(target_router, target_term, head.dst, head.src, (head.kind == KindWriteReq) ? 1 : 3);
     endfunction
 
