@@ -7,6 +7,11 @@ module tb;
   localparam int NumLocalLinks = NumRouters * (NumRouters - 1) / 2;
   localparam int UsedPorts[5] = '{8, 9, 10, 23, 24};
 
+  // Clock gates of the router (input, allocator slice, column group and output per port, status, 256 column
+  // buffers) and of eight endpoints with five sections each, and the payload and reorder SRAM banks
+  localparam int QuietGates = 4 * 32 + 1 + 256 + 8 * 5;
+  localparam int QuietSrams = 2 * 32 + 2 * 8;
+
   // Defined from time zero, so that no clock or reset edge reaches the nodes before the first reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -30,6 +35,11 @@ module tb;
   logic [30:8] sleep_ack[NumRouters];
   logic [30:8] link_up[NumRouters];
   logic [30:8] link_ready[NumRouters];
+  logic quiet_watch;
+  int quiet_gate_probes[NumRouters];
+  int quiet_sram_probes[NumRouters];
+  int quiet_file_probes[NumRouters];
+  int quiet_enables[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
     group_node u_node (
@@ -49,7 +59,12 @@ module tb;
         .link_sleep_req_o(sleep_req[r]),
         .link_sleep_ack_i(sleep_ack[r]),
         .link_up_i       (link_up[r]),
-        .link_ready_o    (link_ready[r])
+        .link_ready_o    (link_ready[r]),
+        .quiet_watch_i      (quiet_watch),
+        .quiet_gate_probes_o(quiet_gate_probes[r]),
+        .quiet_sram_probes_o(quiet_sram_probes[r]),
+        .quiet_file_probes_o(quiet_file_probes[r]),
+        .quiet_enables_o    (quiet_enables[r])
     );
   end
 
@@ -64,7 +79,6 @@ module tb;
   bit running;
   int cycles_out_of_reset;
   int cycles_in_reset = 0;
-  int idle_time;
 
   // Hop latency at transit routers
   longint rx_seen[longint];
@@ -122,6 +136,15 @@ module tb;
   endfunction
 
   function automatic void step_links();
+    // Sleep counters from the levels on the pins in this cycle
+    if (rst_n) begin
+      foreach (link[l])
+      for (int e = 0; e < 2; e++)
+      link[l].meter[e].sample(sleep_req[link[l].router[e]][link[l].port[e]], sleep_ack[link[l].router[e]][link[l].port[e]]);
+      foreach (remote[j]) remote[j].meter.sample(sleep_req[remote[j].router][remote[j].port],
+                                                 sleep_ack[remote[j].router][remote[j].port]);
+    end
+
     foreach (link[l]) begin
       flit_t flits[2];
       credit_t credits[2];
@@ -220,7 +243,6 @@ module tb;
     remote_expect.forget_all();
     counts.clear();
     sighting.delete();
-    idle_time = 0;
     rst_n = 1'b0;
     for (int r = 0; r < NumRouters; r++) begin
       for (int t = 0; t < TermsUsed; t++) begin
@@ -380,7 +402,7 @@ module tb;
     late_read = 0;
     lifetime_read = 0;
     for (int r = 0; r < NumRouters; r++) begin
-      // Minimal routing only, and no reference for bank conflicts
+      // Minimal routing only
       if (!route_checked) begin
         compare(r, 12'h400, router_op[r][0].read_data, 0, "NONMINIMAL");
         compare(r, 12'h404, router_op[r][1].read_data, 0, "PROGRESSIVE");
@@ -402,7 +424,7 @@ module tb;
       end
 
       for (int p = 0; p < 32; p++) begin
-        int pins_in, pins_out, sleep_cycles, wakes, slack;
+        int pins_in, pins_out, sleep_cycles, wakes, rising_wakes, slack;
         bit pins;
         logic [31:0] flits_in, flits_out;
         flits_in = port_op[r][p][0].read_data;
@@ -420,6 +442,7 @@ module tb;
         pins = 0;
         sleep_cycles = 0;
         wakes = 0;
+        rising_wakes = 0;
         foreach (link[l])
         for (int e = 0; e < 2; e++)
         if (link[l].router[e] == r && link[l].port[e] == p) begin
@@ -428,6 +451,7 @@ module tb;
           pins_out = link[l].flits_out[e];
           sleep_cycles = link[l].meter[e].cycles;
           wakes = link[l].meter[e].wakes;
+          rising_wakes = link[l].meter[e].rising_wakes;
         end
         foreach (remote[j])
         if (remote[j].router == r && remote[j].port == p) begin
@@ -436,6 +460,7 @@ module tb;
           pins_out = remote[j].flits_out;
           sleep_cycles = remote[j].meter.cycles;
           wakes = remote[j].meter.wakes;
+          rising_wakes = remote[j].meter.rising_wakes;
         end
         if (pins) begin
           if (flits_in > 32'(pins_in) || flits_in < 32'(pins_in - slack))
@@ -445,11 +470,22 @@ module tb;
           compare(r, 12'h604 + 12'(16 * p), flits_out, pins_out, $sformatf("port %0d FLITS_OUT (pins)", p));
         end
 
-        // Ports inside the node have no link layer we can see, so their sleep counts are known only with sleep off
-        if (pins || (p >= 8 && p < 31) || idle_time == 0) begin
-          compare(r, 12'h608 + 12'(16 * p), port_op[r][p][2].read_data, sleep_cycles, $sformatf("port %0d SLEEP_CYCLES", p));
-          compare(r, 12'h60C + 12'(16 * p), port_op[r][p][3].read_data, wakes, $sformatf("port %0d WAKES", p));
-        end
+        // Terminal and loopback ports never sleep, and a port without a link never sees an acknowledge
+        compare(r, 12'h608 + 12'(16 * p), port_op[r][p][2].read_data, sleep_cycles, $sformatf("port %0d SLEEP_CYCLES", p));
+        compare(r, 12'h60C + 12'(16 * p), port_op[r][p][3].read_data, wakes,
+                $sformatf("port %0d WAKES (%0d of them with the acknowledge rising as the request fell)", p,
+                          rising_wakes));
+      end
+
+      // Every write held in a bellow is a flit written into an input buffer
+      begin
+        longint written;
+        written = 0;
+        for (int p = 0; p < 32; p++) written += longint'(port_op[r][p][0].read_data);
+        if (longint'(router_op[r][2].read_data) > written)
+          fail($sformatf("router %0d: BELLOW_CONFLICTS %0d, but only %0d flits written into input buffers", r,
+                         router_op[r][2].read_data, written));
+        else pass_check();
       end
     end
 
@@ -567,7 +603,6 @@ module tb;
       void'(apb[r].push(1, 12'h024, 24, 0));
     end
     wait_apb();
-    idle_time = 24;
 
     // Mixed traffic, mostly remote, some errors
     for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].error_percent = 5;
@@ -719,24 +754,67 @@ module tb;
     end
   endtask
 
+  // Nothing on the lanes and every credit home
+  function automatic bit links_idle();
+    foreach (link[l]) begin
+      if (!link[l].flushed()) return 0;
+      for (int e = 0; e < 2; e++) for (int v = 0; v < NumVcs; v++) if (link[l].used[e][v] != 0) return 0;
+    end
+    foreach (remote[j])
+    if (remote[j].out_queue.size() != 0 || remote[j].cable_flit.size() != 0 || remote[j].credit_cable.size() != 0 ||
+        remote[j].credits_owed.size() != 0)
+      return 0;
+    foreach (remote[j]) for (int v = 0; v < NumVcs; v++) if (remote[j].used[v] != 0 || remote[j].out_used[v] != 0) return 0;
+    return 1;
+  endfunction
+
+  // Probes bound in every node, at least the clock gates and SRAMs that the microarchitecture lists
+  function automatic void check_quiet_probes();
+    for (int r = 0; r < NumRouters; r++) begin
+      $display("quiet: router %0d has %0d clock gate, %0d SRAM and %0d register file probes", r, quiet_gate_probes[r],
+               quiet_sram_probes[r], quiet_file_probes[r]);
+      if (quiet_gate_probes[r] < QuietGates || quiet_sram_probes[r] < QuietSrams || quiet_file_probes[r] == 0)
+        fail($sformatf("router %0d: probes missing, %0d clock gates (at least %0d), %0d SRAMs (at least %0d), %0d register files",
+                       r, quiet_gate_probes[r], QuietGates, quiet_sram_probes[r], QuietSrams, quiet_file_probes[r]));
+      else if (quiet_gate_probes[r] != quiet_gate_probes[0] || quiet_sram_probes[r] != quiet_sram_probes[0] ||
+               quiet_file_probes[r] != quiet_file_probes[0])
+        fail($sformatf("router %0d: probe counts differ from router 0", r));
+      else pass_check();
+    end
+  endfunction
+
   // Traffic, then every link asleep, then a window in which no enable may rise
   task automatic run_quiet();
-    int window;
+    int window, loud;
+    int start_count[NumRouters];
     bit asleep;
     window = 5000;
     void'($value$plusargs("quiet_window=%d", window));
+    check_quiet_probes();
     for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, 12'h024, 24, 0));
     wait_apb();
     set_masters('{1, 3, 0, 0, 1}, bursts);
     wait_traffic();
     do begin
       @(posedge clk);
-      asleep = 1;
+      asleep = links_idle();
       for (int r = 0; r < NumRouters; r++) foreach (UsedPorts[i]) if (!sleep_ack[r][UsedPorts[i]]) asleep = 0;
     end while (!asleep);
-    group_quiet_pkg::open_window();
-    repeat (window) @(posedge clk);
-    if (group_quiet_pkg::close_window(window) != 0) fail("enables rose with traffic stopped and links asleep");
+
+    // The probes sample at the rising edges between these two falling edges
+    @(negedge clk);
+    for (int r = 0; r < NumRouters; r++) start_count[r] = quiet_enables[r];
+    quiet_watch = 1'b1;
+    repeat (window) @(negedge clk);
+    quiet_watch = 1'b0;
+    @(negedge clk);
+
+    loud = 0;
+    for (int r = 0; r < NumRouters; r++) begin
+      $display("quiet: router %0d, %0d enable samples high in %0d cycles", r, quiet_enables[r] - start_count[r], window);
+      loud += quiet_enables[r] - start_count[r];
+    end
+    if (loud != 0) fail("enables rose with traffic stopped and links asleep");
     else pass_check();
   endtask
 
@@ -816,7 +894,6 @@ module tb;
     write_all(12'h030, timeout);
     write_all(12'h028, 16);
     write_all(12'h024, 8);
-    idle_time = 8;
     counts.flits_known = 0;
     counts.timeouts_known = 0;
     for (int r = 0; r < NumRouters; r++)
@@ -871,6 +948,7 @@ module tb;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     running = 0;
+    quiet_watch = 1'b0;
     record_hops = 0;
     cycle = 0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "local";
