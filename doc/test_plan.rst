@@ -70,7 +70,8 @@ reference model decides every response.
 endpoint_level joins three cj_endpoint instances through a network model that plays the router, with AXI
 master and memory models and a reference model that decides every response. Its scenarios cover random
 bursts of every type, the cross-write storm, interleaved-VC ejection, a table full with one ID, timeouts,
-stale incarnations, decode errors and resets under traffic. endpoint_power shares its configuration,
+stale incarnations, decode errors and resets under traffic. The decode-error run must see AW and AR
+waiting together with decode errors, and counts each of them. endpoint_power shares its configuration,
 models and end checks with endpoint_level through ``ep_bench_pkg``.
 
 ep_target_netif drives the target side and network interface with request packets and a memory model that

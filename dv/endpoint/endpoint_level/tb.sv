@@ -57,6 +57,7 @@ module tb;
   bit was_in_reset;
   int enable_low_cycles;
   int reset_count;
+  int paired_decerr;
 
   initial begin
     clk = 1'b0;
@@ -88,6 +89,12 @@ module tb;
       end else begin
         was_in_reset = 0;
         bench.count_events(events);
+
+        // AW and AR of one initiator port both waiting with a decode error
+        for (int e = 0; e < NumEndpoints; e++)
+        if (slv_req[e].aw_valid && slv_req[e].ar_valid && decode_error(slv_req[e].aw.addr)
+            && decode_error(slv_req[e].ar.addr))
+          paired_decerr++;
 
         // Initiator ports stop taking requests while ENABLE is low
         if (!cfg.enable) enable_low_cycles++;
@@ -399,6 +406,8 @@ module tb;
         wait_idle(0);
         if (net.flits_in != 0) fail($sformatf("%0d flits injected for decode errors", net.flits_in));
         else pass_check();
+        if (paired_decerr == 0) fail("AW and AR never waited together with decode errors");
+        else pass_check();
       end
 
       // Reset under traffic, a request waiting at the release, and replayed stale responses
@@ -429,6 +438,7 @@ module tb;
     was_in_reset = 0;
     enable_low_cycles = 0;
     reset_count = 0;
+    paired_decerr = 0;
     cfg = bench_cfg();
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     void'($value$plusargs("print_limit=%d", print_limit));
@@ -482,6 +492,7 @@ module tb;
         bench.event_count[e][EventLate],
         bench.event_count[e][EventDecerr]
     );
+    if (paired_decerr != 0) $display("cycles with AW and AR both waiting on a decode error: %0d", paired_decerr);
     $display("cycles %0d, flits in %0d out %0d, memory peak outstanding %0d/%0d/%0d", now, net.flits_in, net.flits_out,
              memories[0].peak_outstanding, memories[1].peak_outstanding, memories[2].peak_outstanding);
     if (error_count == 0 && check_count > 0 && total_bursts > 0) $display("TEST PASSED");
