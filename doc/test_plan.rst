@@ -70,13 +70,17 @@ reference model decides every response.
 endpoint_level joins three cj_endpoint instances through a network model that plays the router, with AXI
 master and memory models and a reference model that decides every response. Its scenarios cover random
 bursts of every type, the cross-write storm, interleaved-VC ejection, a table full with one ID, timeouts,
-stale incarnations, decode errors and resets under traffic. The decode-error run must see AW and AR
-waiting together with decode errors, and counts each of them. endpoint_power shares its configuration,
-models and end checks with endpoint_level through ``ep_bench_pkg``.
+stale incarnations, decode errors and resets under traffic. Two random runs have the memories interleave the
+read data of many IDs (16 with whole-line writes, and 32 with bursts of up to 64 beats and slow credits) at
+memory latencies of up to 120 and 300 cycles. The decode-error run must see AW and AR waiting together with
+decode errors, and counts each of them. endpoint_power shares its
+configuration, models and end checks with endpoint_level through ``ep_bench_pkg``.
 
 ep_target_netif drives the target side and network interface with request packets and a memory model that
 answers out of order with random backpressure and error codes. With ``+mem_interleave`` the memory model
-also interleaves the read data of up to eight IDs beat by beat. It checks lifetime drops, the same-line write
+also interleaves the read data of up to eight IDs beat by beat. With ``+park`` a later phase fills the whole
+target table with reads whose first beats are parked while VC 3 credits are held back, then sends the last
+beats in random order before the credits return. It checks lifetime drops, the same-line write
 hold at the memory port, per-VC ejection reassembly, flit-by-flit injection across classes, and route drops
 of a request and a response in the same cycle, each counted.
 

@@ -241,7 +241,12 @@ module tb;
       memories[e].ready_percent = 70;
       if ($test$plusargs("mem_interleave")) memories[e].interleave = 1;
       if ($value$plusargs("len=%d", value)) masters[e].max_len = value;
+      if ($value$plusargs("ids=%d", value)) masters[e].num_ids = value;
+      if ($value$plusargs("outstanding=%d", value)) masters[e].max_outstanding = value;
+      if ($value$plusargs("mem_latency=%d", value)) memories[e].latency_max = value;
+      if ($test$plusargs("full_lines")) masters[e].full_lines = 1;
     end
+    if ($value$plusargs("credit_delay=%d", value)) net.credit_delay_max = value;
     net.delay_max = 30;
     net.credit_delay_max = 4;
     net.send_percent = 80;

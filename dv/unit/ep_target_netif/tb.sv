@@ -261,6 +261,7 @@ module tb;
   int tx_used[NumVcs];
   int tx_buffered[NumVcs];
   bit freeze_vc0 = 0;
+  bit freeze_vc3 = 0;
   int credit_rate = 70;
   packet_t tx_packet[NumVcs];
   int response_flits_in_window = 0;
@@ -391,7 +392,8 @@ module tb;
           for (int k = 0; k < NumVcs; k++) begin
             int v;
             v = (start + k) % NumVcs;
-            if (pick < 0 && tx_buffered[v] > 0 && !(v == 0 && freeze_vc0)) pick = v;
+            if (pick < 0 && tx_buffered[v] > 0 && !(v == 0 && freeze_vc0) && !(v == 3 && freeze_vc3))
+              pick = v;
           end
         end
         if (pick >= 0) begin
@@ -704,6 +706,9 @@ module tb;
   int r_beat_of[int];
   bit mem_interleave = 0;
   int interleaved_beats = 0;
+  int open_limit = 8;
+  bit last_hold = 0;
+  int parked_peak = 0;
   int b_pending = -1;
 
   function automatic logic [FlitWidth-1:0] read_line_half(logic [LineAddrWidth-1:0] line, int half);
@@ -854,7 +859,7 @@ module tb;
         end
       end
       if (!(mst_resp.r_valid && !mst_req.r_ready)) next.r_valid = 1'b0;
-      if (r_open.size() == 0 || (mem_interleave && r_open.size() < 8 && $urandom_range(1) == 0))
+      if (r_open.size() == 0 || (mem_interleave && r_open.size() < open_limit && $urandom_range(1) == 0))
       begin
         for (int i = 0; i < answers.size(); i++) begin
           if (!answers[i].write && !answer_hold && answers[i].due <= cycle && $urandom_range(
@@ -871,16 +876,28 @@ module tb;
         int id;
         int index;
         int beat;
-        id = mem_interleave ? r_open[$urandom_range(r_open.size() - 1)] : r_open[0];
-        index = read_of_id[id];
-        beat = r_beat_of[id];
-        if (mem_interleave && r_open.size() > 1) interleaved_beats++;
-        next.r_valid = 1'b1;
-        next.r.id = AxiIdWidth'(id);
-        next.r.data = read_line_half(remote[index].head.line, beat);
-        next.r.last = beat == 1;
-        next.r.resp = beat == 1 ? line_response(remote[index].head.line) :
-            (remote[index].head.line[3:0] == 4'hc ? RespSlverr : RespOkay);
+        int candidates[$];
+        // While last beats are held, only first beats go out
+        candidates.delete();
+        foreach (r_open[i]) if (!last_hold || r_beat_of[r_open[i]] == 0) candidates.push_back(r_open[i]);
+        if (candidates.size() != 0) begin
+          id = mem_interleave ? candidates[$urandom_range(candidates.size() - 1)] : candidates[0];
+          index = read_of_id[id];
+          beat = r_beat_of[id];
+          if (mem_interleave && r_open.size() > 1) interleaved_beats++;
+          next.r_valid = 1'b1;
+          next.r.id = AxiIdWidth'(id);
+          next.r.data = read_line_half(remote[index].head.line, beat);
+          next.r.last = beat == 1;
+          next.r.resp = beat == 1 ? line_response(remote[index].head.line) :
+              (remote[index].head.line[3:0] == 4'hc ? RespSlverr : RespOkay);
+        end
+      end
+      begin
+        int parked;
+        parked = 0;
+        foreach (r_beat_of[id]) if (r_beat_of[id] == 1) parked++;
+        if (parked > parked_peak) parked_peak = parked;
       end
 
       // B
@@ -1108,6 +1125,39 @@ module tb;
     remote_request_rate = 30;
   endtask
 
+  // Every target entry a read whose first beat is parked, with the response side blocked by
+  // VC 3 credits, then the last beats in random order while responses are still held back
+  task automatic park_full();
+    phase = "park";
+    read_percent = 100;
+    expire_percent = 0;
+    poison_percent = 0;
+    remote_response_rate = 0;
+    remote_request_rate = 100;
+    mem_interleave = 1;
+    open_limit = Cfg.target_entries;
+    last_hold = 1;
+    freeze_vc3 = 1;
+    parked_peak = 0;
+    rx_generate = 1;
+    for (int n = 0; n < 4000 && parked_peak < Cfg.target_entries; n++) @(posedge clk);
+    rx_generate = 0;
+    if (parked_peak < Cfg.target_entries)
+      fail($sformatf("only %0d first beats parked at once", parked_peak));
+    last_hold = 0;
+    wait_cycles(400);
+    freeze_vc3 = 0;
+    drain(40000);
+    $display("park: %0d first beats parked at once", parked_peak);
+    read_percent = 50;
+    expire_percent = 5;
+    poison_percent = 3;
+    remote_response_rate = 30;
+    remote_request_rate = 30;
+    mem_interleave = $test$plusargs("mem_interleave");
+    open_limit = 8;
+  endtask
+
   initial begin
     int packets;
     if (!$value$plusargs("packets=%d", packets)) packets = 400;
@@ -1164,6 +1214,7 @@ module tb;
     aged_request_check();
     double_drop();
     full_table();
+    if ($test$plusargs("park")) park_full();
     reset_under_traffic();
 
     wait_cycles(20);

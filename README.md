@@ -141,8 +141,11 @@ weakness found while testing.
   of wake latency + 6.
 - `group_level +scenario=interleave` reads wrong data (4 errors, for example ID 65 of master 4 reading 0x05
   where only 0x21 is allowed) when the memories interleave the read data of different IDs. The same case
-  passes in endpoint_level and ep_target_netif, so the fault may be in the new group memory model or in the
-  target side under the group's traffic. It has not been found yet.
+  passes in endpoint_level and ep_target_netif, also in their harsher runs: 32 IDs with bursts of up to 64
+  beats, memory latencies up to 300 cycles and slow credits in endpoint_level, and in ep_target_netif all 64
+  target entries holding a parked first beat while response credits are held back. A reading of the target
+  side's parked-read path found no fault either, so the cause may lie in the group memory model or outside
+  the target side. It has not been found yet.
 - The group quiet check (`group_level +scenario=quiet`) cannot run in the hierarchical build. Its probes are
   bound inside the node, which Verilator compiles as a separate model, so they never reach the testbench's
   package and the check fails with "no probe is bound". router_level's quiet scenario, with the same probes,
