@@ -14,6 +14,10 @@ set sta_recovery_removal_checks_enabled 0
 
 set report $out/timing.rpt
 set file [open $report w]
+puts $file "== unclocked"
+close $file
+check_setup -verbose -no_clock >> $report
+set file [open $report a]
 puts $file "== wns"
 close $file
 report_wns -max -digits 0 >> $report

@@ -5,7 +5,7 @@ import sys
 from collections import OrderedDict
 from pathlib import Path
 
-SECTIONS = ("wns", "tns", "endpoints", "paths", "end")
+SECTIONS = ("unclocked", "wns", "tns", "endpoints", "paths", "end")
 SHOWN_GROUPS = 12
 
 
@@ -38,7 +38,7 @@ def slack_value(lines, name):
 
 def shape(name, kind):
     """Register or port with its indices and cell suffix removed, so the bits of one register count once."""
-    where = name if "port" in kind else re.sub(r"_(?:ASYNC_)?DFF\w*$", "", name)
+    where = name if "port" in kind else re.sub(r"_[A-Za-z0-9]+x\d+(?:p\d+)?_ASAP7.*$", "", name)
     return re.sub(r"\[\d+\]", "[*]", where)
 
 
@@ -89,6 +89,10 @@ def main(out):
             fail(f"{needed} missing or empty")
 
     found = sections_of(report)
+    # A flop without a clock is never timed, so its paths would be missing from the figures
+    unclocked = [line.strip() for line in found["unclocked"] if line.strip()]
+    if unclocked:
+        fail(f"registers without a clock, first: {unclocked[0]}")
     wns = slack_value(found["wns"], "wns")
     tns = slack_value(found["tns"], "tns")
     paths = paths_of(found["paths"])
