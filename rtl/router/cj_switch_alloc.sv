@@ -168,14 +168,16 @@ module cj_switch_alloc #(
     assign slice_active_o[p] = cand_valid != '0 || pick_valid[p] || names_output != '0;
   end
 
-  // Credit draws and released output VCs
+  // Credit draws and released output VCs. An input is granted only the output it picked, so the
+  // final grant of its row and output stands for granted and the port compare. Taking it directly
+  // keeps the OR over all outputs off the draw path.
   for (genvar o = 0; o < NumPorts; o++) begin : g_draw
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       logic [NumPorts-1:0] sends;
       logic [NumPorts-1:0] ends;
 
       for (genvar i = 0; i < NumPorts; i++) begin : g_input
-        assign sends[i] = granted[i] && pick_port[i] == PortWidth'(o) && pick_out_vc[i] == VcWidth'(v);
+        assign sends[i] = final_grant[i/Subswitch][o][i%Subswitch] && pick_out_vc[i] == VcWidth'(v);
         assign ends[i] = sends[i] && front[i].tail;
       end
 
@@ -210,6 +212,12 @@ module cj_switch_alloc #(
       assert property ($onehot0(g_draw[o].g_vc[v].sends));
       a_draw_needs_credit :
       assert property (draw_o[o][v] |-> can_send_i[o][v]);
+
+      for (genvar i = 0; i < NumPorts; i++) begin : g_check_input
+        a_draw_matches_grant :
+        assert property (g_draw[o].g_vc[v].sends[i] == (granted[i] && pick_port[i] == PortWidth'(o)
+            && pick_out_vc[i] == VcWidth'(v)));
+      end
     end
   end
 
