@@ -17,7 +17,7 @@ export CCACHE_NOHASHDIR := 1
 
 # The check scripts run their work as sub-makes. Under make -j they share its job
 # slots, so make -j8 lint test elab mutants keeps eight jobs busy in all four.
-.PHONY: all lint test test-product elab synth model mutants clean
+.PHONY: all lint test test-product elab synth model mutants formal clean
 
 all: lint test elab
 
@@ -41,6 +41,9 @@ model:
 
 mutants:
 	+@scripts/mutants.sh run $(BUILD)/mutants $(JOBS)
+
+formal:
+	@formal/run.sh $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)
