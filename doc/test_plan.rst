@@ -226,6 +226,13 @@ below 0.125, because every response then crosses the one link from group g + 1. 
 adaptive routing, and in the uniform scenario with Valiant routing, the remote groups send 87% and 100% of
 their traffic through a random intermediate (``+spread``), which also puts their Valiant transit on our links.
 
+Under uniform traffic the transit rate follows from the offered load. Under group shift every remote group
+carries the same traffic as ours, so for each packet of ours that crosses a remote intermediate (a
+nonminimal or diverted head, or a response sent back through another group) one remote group s sends a
+packet through us toward group s + 1. A transit rate taken from the offered load would be twice what a
+link drains at an offered load of 1.0, and because a remote group sends from one queue, our responses would
+wait behind a backlog that grows for the whole run. ``+transit_offered`` brings back that offered rate.
+
 Scenarios
 ~~~~~~~~~
 

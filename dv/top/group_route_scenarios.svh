@@ -145,13 +145,48 @@
     end
   endfunction
 
+  // Flits sent and not yet credited per class on every link port, and the remote groups' backlog toward us
+  function automatic void log_occupancy();
+    string line;
+    for (int r = 0; r < NumRouters; r++) begin
+      line = $sformatf("cycle %0d router %0d used", now, r);
+      foreach (PowerPorts[i]) begin
+        int p, used[2];
+        p = PowerPorts[i];
+        used = '{0, 0};
+        foreach (link[l])
+        for (int e = 0; e < 2; e++)
+        if (link[l].router[e] == r && link[l].port[e] == p)
+          for (int v = 0; v < NumVcs; v++) used[v/3] += link[l].used[e][v];
+        foreach (remote[j])
+        if (remote[j].router == r && remote[j].port == p)
+          for (int v = 0; v < NumVcs; v++) used[v/3] += remote[j].out_used[v];
+        line = {line, $sformatf(" %0d:%0d/%0d%s", p, used[0], used[1], route_check.power[r][p].asleep() ? "z" : "")};
+      end
+      $display("%s", line);
+    end
+    line = $sformatf("cycle %0d remote backlog", now);
+    foreach (remote[j]) line = {line, $sformatf(" g%0d:%0d", remote[j].group, remote[j].out_queue.size())};
+    $display("%s, forwarding %0d", line, route_traffic.delayed.size());
+  endfunction
+
+  // Packets of our group that cross a remote intermediate: nonminimal and diverted heads, and
+  // responses that the remote groups send back through another group
+  function automatic int detours_seen();
+    int total;
+    total = route_traffic.moved;
+    for (int r = 0; r < NumRouters; r++) total += route_check.nonminimal[r] + route_check.diverted[r];
+    return total;
+  endfunction
+
   task automatic wait_route_traffic();
     while (!traffic_idle() || !route_traffic.idle()) @(posedge clk);
   endtask
 
   // Uniform random or group shift at a given offered load, accepted flits counted at the AXI ports
   task automatic run_throughput(bit shift, int mode, output real accepted, output real offered);
-    int load, warmup, window, spread;
+    int load, warmup, window, spread, log_every, mirrored, detours_before;
+    bit mirror;
     real lines, remote_lines, transit_rate;
     if (!$value$plusargs("load=%d", load)) load = 100;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 1500;
@@ -174,9 +209,18 @@
       stream_masters('{1, 8, 0, 0, 0}, -1);
     end
 
+    if (!$value$plusargs("occupancy=%d", log_every)) log_every = 0;
+    // Under group shift every remote group carries the same traffic as ours, so it sends one packet
+    // through us for each packet of ours that crosses a remote intermediate. An offered rate would
+    // queue transit without limit in front of our responses once it exceeds what the link drains.
+    mirror = shift && !$test$plusargs("transit_offered");
+    mirrored = 0;
+    detours_before = detours_seen();
+
     meter_half_flits = 0;
     for (int cycle_index = 0; cycle_index < warmup + window; cycle_index++) begin
       @(negedge clk);
+      if (log_every > 0 && cycle_index % log_every == 0) log_occupancy();
       if (cycle_index == warmup) begin
         meter_half_flits = 0;
         meter_on = 1;
@@ -192,15 +236,22 @@
           middle = (chance(spread) ? route_traffic.random_middle(source, own_group) : -1);
           void'(route_traffic.request(source, random_cluster(), middle));
         end
-        if (draw(transit_rate)) begin
+        if (!mirror && draw(transit_rate)) begin
           if (shift) target = (source + 1) % group_count;
           else if (group_count >= 4) do target = pick(0, group_count - 1); while (target == source || target == own_group);
           else target = own_group;
           if (target != own_group) route_traffic.through_us(source, target);
         end
       end
+      while (mirror && mirrored < detours_seen() - detours_before) begin
+        int source;
+        do source = remote[pick(0, group_count - 2)].group; while ((source + 1) % group_count == own_group);
+        route_traffic.through_us(source, (source + 1) % group_count);
+        mirrored++;
+      end
     end
     meter_on = 0;
+    if (mirror) $display("group shift: %0d packets sent through our group by the remote groups", mirrored);
     accepted = real'(meter_half_flits) / 2.0 / real'(NumMasters * window);
     trim_masters();
     wait_route_traffic();
@@ -210,8 +261,10 @@
     logic [31:0] value;
     for (int r = 0; r < NumRouters; r++) begin
       read_reg(r, 12'h400, value);
-      $display("router %0d: %0d source decisions seen, %0d nonminimal, NONMINIMAL reads %0d", r,
-               route_check.decisions[r], route_check.nonminimal[r], value);
+      $display("router %0d: %0d source decisions seen, %0d nonminimal (%0.1f%%), NONMINIMAL reads %0d", r,
+               route_check.decisions[r], route_check.nonminimal[r],
+               100.0 * real'(route_check.nonminimal[r]) / real'((route_check.decisions[r] > 0) ? route_check.decisions[r] : 1),
+               value);
       if (int'(value) != route_check.nonminimal[r])
         fail($sformatf("router %0d: NONMINIMAL reads %0d, %0d nonminimal decisions seen on the links", r, value,
                        route_check.nonminimal[r]));
