@@ -250,8 +250,9 @@ Run                                    Checks
                                        backs up behind held credits. With ``SLEEP_PENALTY`` 1023 no head is
                                        diverted and port 24 stays asleep. With 0 heads are diverted to it, wake
                                        it and ``PROGRESSIVE`` counts them
-``light``                              light UGAL-L traffic wakes at least a quarter fewer links with
-                                       ``SLEEP_PENALTY`` 1023 than with 0
+``light``                              light UGAL-L traffic wakes fewer links with ``SLEEP_PENALTY`` 1023 than
+                                       with 0. Both phases replay one schedule of bursts with the same masters,
+                                       targets and directions
 ``zeroload``                           a single marked head re-evaluated at router 1 leaves in cycle 9
 ``wake``                               ``WAKE_LATENCY`` of 4, 16, 40 and 100 with cable delays of 1, 40, 200 and
                                        5 cycles. The link models take exactly the wake latency, and every head

@@ -372,30 +372,83 @@
     end
   endtask
 
-  // Light UGAL-L traffic wakes fewer links with a high penalty
+  // Light UGAL-L traffic wakes fewer links with a high penalty. Both phases replay one schedule of
+  // bursts, each with its master, target and direction fixed, so that they differ only in the penalty.
   task automatic run_light();
+    typedef struct {
+      int cycle;
+      int router;
+      int term;
+      int group;
+      int target_router;
+      int target_term;
+      bit write;
+    } light_burst_t;
+    light_burst_t schedule[$];
     int wakes[2];
     set_mode(2);
     write_all(12'h024, 30);
-    stream_masters('{1, 8, 0, 0, 0}, -1);
+    stream_masters('{0, 1, 0, 0, 0}, -1);
+    for (int cycle_index = 0; cycle_index < 8000; cycle_index++)
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++)
+    if (draw(0.004)) begin
+      light_burst_t burst;
+      burst.cycle = cycle_index;
+      burst.router = r;
+      burst.term = t;
+      burst.group = (own_group + pick(0, group_count - 1)) % group_count;
+      burst.target_router = pick(0, NumRouters - 1);
+      burst.target_term = pick(0, TermsUsed - 1);
+      burst.write = chance(50);
+      schedule.push_back(burst);
+    end
+
     for (int phase = 0; phase < 2; phase++) begin
-      int start_wakes;
+      int start_wakes, next;
       write_all(12'h020, (phase == 0) ? 0 : 1023);
       repeat (300) @(negedge clk);
       start_wakes = route_check.total_wakes();
+      next = 0;
       for (int cycle_index = 0; cycle_index < 8000; cycle_index++) begin
         @(negedge clk);
-        for (int r = 0; r < NumRouters; r++)
-        for (int t = 0; t < TermsUsed; t++) if (draw(0.004)) master[r][t].bursts_left++;
+        while (next < schedule.size() && schedule[next].cycle == cycle_index) begin
+          group_master from;
+          from = master[schedule[next].router][schedule[next].term];
+          from.write_percent = schedule[next].write ? 100 : 0;
+          from.fixed_group = schedule[next].group;
+          from.hot_router = schedule[next].target_router;
+          from.hot_term = schedule[next].target_term;
+          from.weight = (schedule[next].group == own_group) ? '{0, 0, 0, 1, 0} : '{0, 1, 0, 0, 0};
+          from.bursts_left++;
+          next++;
+        end
       end
       trim_masters();
       wait_route_traffic();
       wakes[phase] = route_check.total_wakes() - start_wakes;
       $display("light UGAL-L, penalty %0d: %0d link wakes", (phase == 0) ? 0 : 1023, wakes[phase]);
+      begin
+        int decided, detoured;
+        decided = 0;
+        detoured = 0;
+        for (int r = 0; r < NumRouters; r++) begin
+          decided += route_check.decisions[r];
+          detoured += route_check.nonminimal[r];
+        end
+        $display("light UGAL-L, penalty %0d: %0d source decisions, %0d nonminimal", (phase == 0) ? 0 : 1023, decided,
+                 detoured);
+        for (int r = 0; r < NumRouters; r++) begin
+          string line;
+          line = $sformatf("light UGAL-L, penalty %0d: router %0d wakes", (phase == 0) ? 0 : 1023, r);
+          foreach (PowerPorts[i]) line = {line, $sformatf(" %0d:%0d", PowerPorts[i], route_check.power[r][PowerPorts[i]].wakes)};
+          $display("%s", line);
+        end
+        route_check.clear_counts();
+      end
     end
-    // The two phases draw different random traffic, so a real saving must clear a margin of a quarter
-    if (4 * wakes[1] >= 3 * wakes[0])
-      fail($sformatf("penalty 1023 woke %0d links, penalty 0 woke %0d, not a quarter fewer", wakes[1], wakes[0]));
+    if (wakes[1] >= wakes[0])
+      fail($sformatf("penalty 1023 woke %0d links, penalty 0 woke %0d on the same traffic", wakes[1], wakes[0]));
     else pass_check();
   endtask
 
