@@ -9,8 +9,9 @@ def escape(name):
 
 
 def main():
-    netlist, reset, harness = sys.argv[1:4]
-    interface = {line.split("/", 1)[-1] for line in open(sys.argv[4]).read().split()} if len(sys.argv) > 4 else None
+    netlist, reset, harness, interface_list = sys.argv[1:5]
+    clock = sys.argv[5] if len(sys.argv) > 5 else None
+    interface = {line.split("/", 1)[-1] for line in open(interface_list).read().split()}
     modules = json.load(open(netlist))["modules"]
     ports = modules["gold"]["ports"]
     gate_ports = modules["gate"]["ports"]
@@ -29,6 +30,9 @@ def main():
             lines.append(f"  (* anyseq *) wire [{width - 1}:0] {signal};")
             if name == reset:
                 signal = f"($initstate ? 1'b0 : {signal})"
+            # A clock low in the first step lets the clock-gate latches load their reset enable
+            elif name == clock:
+                signal = f"($initstate ? 1'b0 : {signal})"
             connect.append((name, signal, signal))
         else:
             gold = escape("gold_" + name)
@@ -42,7 +46,7 @@ def main():
             checks.append(f"    assert ({gold} == {gate});")
             # Exposed flops start from one power-up value in both copies. Those with a reset
             # are equal at that point anyway, because the reset is asserted in the first step.
-            if interface is not None and name not in interface:
+            if name not in interface:
                 starts.append(f"    if ($initstate) assume ({gold} == {gate});")
     if reset not in ports:
         sys.exit(f"no reset input {reset}")

@@ -15,7 +15,7 @@ proofs=(M014 M023 M028)
 [ $# -eq 0 ] || proofs=("$@")
 declare -A control=([M014]=M012 [M023]=M022 [M028]=M029)
 
-for tool in sby yosys yosys-smtbmc yices-smt2 python3 perl; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla python3 perl; do
   command -v "$tool" > /dev/null || { echo "FAIL formal (missing tool: $tool)"; exit 1; }
 done
 [ -f "$table" ] || { echo "FAIL formal (no $table)"; exit 1; }
@@ -51,7 +51,7 @@ prepare() {
   (cd "$dir" && yosys -q -l prep.log -s "$setup.ys" > /dev/null)
   if [ -f "formal/$setup.vh" ]; then
     cp "formal/$setup.vh" "$dir/helper.vh"
-    python3 formal/harness.py "$dir/design.json" rst_ni "$dir/harness.sv" "$dir/interface.txt"
+    python3 formal/harness.py "$dir/design.json" rst_ni "$dir/harness.sv" "$dir/interface.txt" clk_i
   fi
 }
 

@@ -1,0 +1,18 @@
+[options]
+mode prove
+multiclock on
+depth 3
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_rtlil design.il
+read_verilog -formal harness.sv
+prep -top harness
+
+[files]
+design.il
+harness.sv
+helper.vh
