@@ -266,9 +266,60 @@ monitor's counts before and after the read.
 Formal
 ------
 
-Formal runs are not built yet. They will prove, at small sizes, credit conservation on one port with two VCs,
+The formal runs that the requirements ask for are not built yet. They will prove, at small sizes, credit conservation on one port with two VCs,
 the bellow's ordering, and tag uniqueness with response reservation in the tracking table. Each property is
 also written as concurrent SVA and run in simulation.
+
+Mutant equivalence proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three mutants of ``dv/mutants.tsv`` pass their tests, and ``make formal`` proves that no input sequence
+from reset can tell them from the original design. ``formal/run.sh`` copies ``rtl/`` twice, applies the
+mutant's row to the second copy with the same substitution as ``scripts/mutants.sh``, and reads both copies
+into Yosys with ``SYNTHESIS`` undefined and the assertions left out. SymbiYosys then proves the copies equal.
+A proof that ends undecided or past its time limit fails the target.
+
+We prove the smallest design that holds both the mutated line and the logic that reads its result. Both
+copies get the same inputs, the reset is asserted in the first step, and every flop without a reset starts
+from one power-up value shared by both copies. The clock gates are read as their latch models and every
+clock is a free input (``multiclock on``), so a gated clock may drop any edge. Out-of-range selects read 0
+in both copies, because Yosys would otherwise give each copy its own free value there and report a
+difference that no netlist has.
+
+In M014 and M023 the mutated flop does differ after reset, so the copies are not equal flop by flop. Every
+other flop is exposed as an output that must match in each step, and a few helper properties say when the
+mutated flop may differ. k-induction proves the outputs, the exposed flops and the helpers together. M028
+changes no flop, so each flop is cut into a shared input and an output for its next value, reset value and
+reset condition, and one step from any common state is compared.
+
+In M023 the SRAM and register-file wrappers are cut out of both copies. Their pins must match in every
+step, and their read data is a free input shared by the two copies. This allows more than a RAM could
+return, so the proof still covers the real design, and it keeps the problem small enough for a few minutes.
+
+=======  ==========================================  =================================  ==========================================  ============
+Mutant   Design                                      Configuration                      Helper properties                           Result
+=======  ==========================================  =================================  ==========================================  ============
+M014     cj_switch_alloc with its cj_sa_input_pick   4 ports, 2 VCs, one row of the     a valid pick has the same speculation flag  proved
+         instances                                   crossbar                           in both copies
+M023     cj_ep_initiator (request side, tracking     16 tracking entries, 16 reorder    while the word counters differ, no packet   proved
+         table, reorder buffer, clock gates)         lines, 8 filter buckets            is accepted, no head waits in the receive
+                                                                                        register and the reorder bellow is empty
+M028     cj_regs with its counters                   product                            none                                        proved
+=======  ==========================================  =================================  ==========================================  ============
+
+The reduced sizes carry to the product for the following reasons. In cj_switch_alloc the speculation flag
+of an input is read only through that input's own request, which needs the pick valid, and by the row
+arbiters, which look at the keys of requesting inputs only. More ports, rows and VCs add copies of this
+logic but no other path for the flag. In the initiator the word counters, the packet flag and the bellow
+do not depend on the number of entries or lines, and the helper properties name no index. At the
+product size the reorder data sits in two bellow memories instead of one, and each of them takes a write
+only with ``write_valid``, as the one here does. M028 holds only
+at 32 ports. With fewer, the mutant would accept a role for port ``num_ports``, so it is not equivalent in
+such a configuration, but cj_regs is built at the product size only.
+
+Each set-up also runs once with a mutant of the same unit that its test kills (M012 for M014, M022 for
+M023, M029 for M028), and that run must end in a counterexample. This shows that the miter can see a
+difference at all.
 
 Second-review cases
 -------------------
