@@ -56,6 +56,9 @@ it needs. `make lint` runs `verilator --lint-only -Wall` and slang on every buil
 `make elab` elaborates the builds in Yosys and fails on latches other than the clock-gate latch, logic loops and
 bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv` against their tests.
 `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
+`make formal` proves with SymbiYosys that the mutants that pass their tests (M014, M023 and M028) cannot be
+told from the original design, as described in the test plan, section "Mutant equivalence proofs". It
+runs outside CI for now.
 
 A test is a folder under `dv/` with a `test.f` file list and a `run.args` file that holds the plusargs of one
 run per line (a test without `run.args` runs once with none). `make test TESTS="<folder> ..."` runs selected
@@ -177,8 +180,10 @@ weakness found while testing.
   head check and the target's memory-ready path into the ejection read.
 - The 512-word register files map to tiles of fakeregfile_128x64 in synthesis only, and no test has run that
   variant of cj_rf_1r1w.
-- make pnr, formal (SymbiYosys), coverage and the idle-power run (gate-level activity, report_power at the
-  typical corner) are not set up.
+- make pnr, coverage, the idle-power run (gate-level activity, report_power at the typical corner) and the
+  formal proofs that the requirements ask for (credit conservation on one port with two VCs, the bellow's
+  ordering, tag uniqueness with response reservation) are not set up. `make formal` holds only the mutant
+  proofs.
 - Ages are kept as differences of 16-bit time stamps (the router's output port and the endpoint's network
   interface), so a wait of more than 65,535 cycles in one router or one endpoint queue is undercharged and an
   expired request can still execute. A saturating scheme needs per-VC counts of buffered heads by stamp epoch,
@@ -199,12 +204,13 @@ weakness found while testing.
 - The input port unit test sends heads without the progressive mark, because its model does not follow the
   hold register of a re-evaluated head. Re-evaluation is checked in router_level's progressive scenarios.
 - The product-size tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
-- Three of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
-  `make mutants` from failing on them. M014, M023 and M028 change a reset value or a bound that no reachable
-  input reaches and are probably equivalent, but none has been proved so. M014 and M023 change a reset value
-  that reaches a module output (pick_spec_o, next_write_word_o) which the user reads only with its valid flag,
-  so a proof must cover the user too. An eqy run of M028 on cj_regs did not get through its partition step in
-  15 minutes.
+- Three of the 30 mutants (M014, M023 and M028) survive their tests and are listed in
+  `dv/mutant_survivors.txt`, which keeps `make mutants` from failing on them. `make formal` proves all three
+  equivalent to the original design, but M014 only on a 4-port, 2-VC switch allocator and M023 only on an
+  initiator with 16 tracking entries whose RAM wrappers return free read data. The test plan argues why both carry to the
+  product size, which was not run (a product-size M014 proof had not finished after 7 minutes). M028 holds
+  only at 32 ports, so the mutant would be visible in a configuration of cj_regs with fewer ports. `make
+  formal` is not run by `.ci/run`.
 - `.ci/run` took 35 minutes of wall time (187 minutes of CPU time) on this 8-core machine from a clean clone
   with an empty HOME, with another group-test build sharing the machine for its first half. That misses the
   ten-minute aim. The group test's 26 runs (several of them 4 to 5 minutes each) and the mutants' rebuilds take
