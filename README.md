@@ -117,6 +117,7 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, 3 survivors listed below | `make mutants` |
+| Surviving mutants proved equivalent | every survivor killed or proved equivalent | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), 5.5 minutes with the three counterexample checks | `make formal` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
 
 ## Known issues
