@@ -117,7 +117,7 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, 3 survivors listed below | `make mutants` |
-| Surviving mutants proved equivalent | every survivor killed or proved equivalent | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), 5.5 minutes with the three counterexample checks | `make formal` |
+| Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), 5.5 minutes with the three counterexample checks | `make formal` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
 
 ## Known issues
@@ -208,10 +208,12 @@ weakness found while testing.
 - Three of the 30 mutants (M014, M023 and M028) survive their tests and are listed in
   `dv/mutant_survivors.txt`, which keeps `make mutants` from failing on them. `make formal` proves all three
   equivalent to the original design, but M014 only on a 4-port, 2-VC switch allocator and M023 only on an
-  initiator with 16 tracking entries whose RAM wrappers return free read data. The test plan argues why both carry to the
-  product size, which was not run (a product-size M014 proof had not finished after 7 minutes). M028 holds
-  only at 32 ports, so the mutant would be visible in a configuration of cj_regs with fewer ports. `make
-  formal` is not run by `.ci/run`.
+  initiator with 16 tracking entries whose RAM wrappers return free read data. The test plan argues why both
+  carry to the product size, which was not run (a product-size M014 proof had not finished after 7 minutes).
+  M028 holds only at 32 ports, so the mutant would be visible in a configuration of cj_regs with fewer ports.
+  The requirements name eqy or mcy for these proofs. We use SymbiYosys miters instead, because eqy proves each
+  partition from any matched state, which a changed reset value fails, and on the 8-port switch allocator it
+  was still working through thousands of partitions after 10 minutes. `make formal` is not run by `.ci/run`.
 - `.ci/run` took 35 minutes of wall time (187 minutes of CPU time) on this 8-core machine from a clean clone
   with an empty HOME, with another group-test build sharing the machine for its first half. That misses the
   ten-minute aim. The group test's 26 runs (several of them 4 to 5 minutes each) and the mutants' rebuilds take
