@@ -8,6 +8,18 @@
   bit meter_on;
   longint meter_half_flits;
 
+  // Where the flits wait while the meter runs
+  longint probe_link_out[NumRouters][32];
+  longint probe_link_in[NumRouters][32];
+  longint probe_remote_queue;
+  longint probe_remote_owed;
+  longint probe_remote_stalls;
+  longint probe_master_queue;
+  longint probe_master_flight;
+  longint probe_memory_flight;
+  longint probe_remote_requests;
+  longint probe_half_flits[4];
+
   // Last credit spent as the port falls asleep
   longint last_credit_time[NumRouters][32];
   int last_credit_hits;
@@ -84,6 +96,84 @@
         if (cl_resp[r][t].r_valid && cl_req[r][t].r_ready) meter_half_flits += 3;
         if (cl_resp[r][t].b_valid && cl_req[r][t].b_ready) meter_half_flits += 2;
       end
+    if (meter_on) probe_step();
+  endfunction
+
+  function automatic void probe_clear();
+    foreach (probe_link_out[r, p]) begin
+      probe_link_out[r][p] = 0;
+      probe_link_in[r][p] = 0;
+    end
+    probe_remote_queue = 0;
+    probe_remote_owed = 0;
+    probe_remote_stalls = 0;
+    probe_master_queue = 0;
+    probe_master_flight = 0;
+    probe_memory_flight = 0;
+    probe_remote_requests = route_traffic.requests_sent;
+    probe_half_flits = '{0, 0, 0, 0};
+  endfunction
+
+  function automatic void probe_step();
+    for (int r = 0; r < NumRouters; r++)
+    foreach (PowerPorts[i]) begin
+      int p;
+      p = PowerPorts[i];
+      if (tx_flit[r][p].valid) probe_link_out[r][p]++;
+      if (rx_flit[r][p].valid) probe_link_in[r][p]++;
+    end
+
+    foreach (remote[j]) begin
+      int occupancy[cj_link_pkg::MaxVcs];
+      if (remote[j].link >= group_count - 1) continue;
+      probe_remote_queue += remote[j].out_queue.size();
+      probe_remote_owed += remote[j].credits_owed.size();
+      for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? remote[j].used[v] : 0;
+      if (remote[j].out_queue.size() > 0 && remote[j].out_due[0] <= now &&
+          !cj_link_pkg::credit_allows(occupancy, NumVcs, GlobalDepth, remote[j].cap,
+                                      int'(remote[j].out_queue[0].vc)))
+        probe_remote_stalls++;
+    end
+
+    // Deliveries split into requests at the memory ports and responses at the initiator ports
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      probe_master_queue += master[r][t].bursts_left + master[r][t].aw_pending.size() +
+          master[r][t].ar_pending.size();
+      probe_master_flight += master[r][t].in_flight;
+      probe_memory_flight += memory[r][t].outstanding;
+      if (mem_req[r][t].ar_valid && mem_resp[r][t].ar_ready) probe_half_flits[0] += 2;
+      if (mem_req[r][t].aw_valid && mem_resp[r][t].aw_ready)
+        probe_half_flits[1] += 2 * (2 + int'(mem_req[r][t].aw.len));
+      if (cl_resp[r][t].r_valid && cl_req[r][t].r_ready) probe_half_flits[2] += 3;
+      if (cl_resp[r][t].b_valid && cl_req[r][t].b_ready) probe_half_flits[3] += 2;
+    end
+  endfunction
+
+  function automatic void probe_report(int window);
+    string line;
+    real scale, groups, half;
+    scale = 1.0 / real'(window);
+    groups = real'(group_count - 1);
+    half = scale / 2.0 / NumMasters;
+    $display("flits per terminal per cycle: %0.3f AR, %0.3f AW and W, %0.3f R, %0.3f B",
+             real'(probe_half_flits[0]) * half, real'(probe_half_flits[1]) * half, real'(probe_half_flits[2]) * half,
+             real'(probe_half_flits[3]) * half);
+    for (int r = 0; r < NumRouters; r++) begin
+      line = $sformatf("router %0d link use out/in:", r);
+      foreach (PowerPorts[i])
+      line = {line, $sformatf(" %0d %0.2f/%0.2f", PowerPorts[i], real'(probe_link_out[r][PowerPorts[i]]) * scale,
+                              real'(probe_link_in[r][PowerPorts[i]]) * scale)};
+      $display("%s", line);
+    end
+    $display("remote groups: %0.1f flits queued toward us, %0.1f credits owed to us, %0.3f stalled for credit",
+             real'(probe_remote_queue) * scale / groups, real'(probe_remote_owed) * scale / groups,
+             real'(probe_remote_stalls) * scale / groups);
+    $display("remote requests sent to us: %0.3f lines per cycle",
+             real'(route_traffic.requests_sent - probe_remote_requests) * scale);
+    $display("masters: %0.1f bursts queued, %0.1f in flight; memories: %0.1f outstanding (means per cluster)",
+             real'(probe_master_queue) * scale / NumMasters, real'(probe_master_flight) * scale / NumMasters,
+             real'(probe_memory_flight) * scale / NumMasters);
   endfunction
 
   task automatic read_reg(int r, logic [11:0] addr, output logic [31:0] data);
@@ -180,6 +270,7 @@
       if (cycle_index == warmup) begin
         meter_half_flits = 0;
         meter_on = 1;
+        probe_clear();
       end
       for (int r = 0; r < NumRouters; r++)
       for (int t = 0; t < TermsUsed; t++) if (draw(lines)) master[r][t].bursts_left++;
@@ -202,6 +293,7 @@
     end
     meter_on = 0;
     accepted = real'(meter_half_flits) / 2.0 / real'(NumMasters * window);
+    probe_report(window);
     trim_masters();
     wait_route_traffic();
   endtask
