@@ -208,9 +208,10 @@ Each cluster of our group issues one-line reads and writes (two 32-byte beats, h
 at random cycles into an unbounded queue in front of its initiator port, at λ lines per cycle. A line costs
 two flits on average in each direction, because a read is a one-flit request and a three-flit response and a
 write the reverse. Under uniform traffic each cluster sends to one of the 72 clusters of the nine groups at
-random, and every remote group sends requests to our clusters at the rate uniform traffic gives it (8/9 x 8λ
-lines per cycle). Under group shift our clusters send only to group g + 1 and no remote group sends requests
-to us, so each direction of our terminal links carries one flow.
+random, and every remote group sends requests to our clusters at the rate uniform traffic gives it. A remote
+group has eight clusters, and 8 of the 72 clusters they send to are ours, so each remote group sends 8λ/9 lines
+per cycle and all eight together 64λ/9. Under group shift our clusters send only to group g + 1 and no remote
+group sends requests to us, so each direction of our terminal links carries one flow.
 
 The offered load is the number of flits bound for our eight terminals per terminal per cycle, 4λ under
 uniform traffic and 2λ under group shift. The scenarios offer 1.0. The accepted throughput is the number of

@@ -258,8 +258,9 @@
       transit_rate = 2.0 * 8.0 * lines * real'(spread) / 100.0 / 7.0;
       stream_masters('{0, 1, 0, 0, 0}, (own_group + 1) % group_count);
     end else begin
+      // Each remote group has eight clusters, and 8 of the 72 clusters they draw from are ours
       lines = offered / 4.0;
-      remote_lines = 8.0 * lines * 8.0 / 9.0;
+      remote_lines = 8.0 * lines / 9.0;
       transit_rate = 2.0 * remote_lines * real'(spread) / 100.0;
       stream_masters('{1, 8, 0, 0, 0}, -1);
     end

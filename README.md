@@ -104,10 +104,10 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
 | Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 8 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
-| Accepted throughput, uniform random, minimal routing | at least 75% | 39.3% (missed) | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | at least 75% | 26.1% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 40.0% (missed) | `make test TESTS=group_level` (uniform +mode=2) |
-| Accepted throughput, uniform random, progressive | at least 75% | 41.0% (missed) | `make test TESTS=group_level` (uniform +mode=3) |
+| Accepted throughput, uniform random, minimal routing | at least 75% | 39.3% (missed), with the remote groups' requests at eight times the uniform rate, not measured since the correction | `make test TESTS=group_level` (uniform +mode=0) |
+| Accepted throughput, uniform random, Valiant | at least 75% | 26.1% (missed), as above | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 40.0% (missed), as above | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, progressive | at least 75% | 41.0% (missed), as above | `make test TESTS=group_level` (uniform +mode=3) |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 2.4% (missed) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
@@ -151,12 +151,21 @@ weakness found while testing.
   the group test leaves the first edge of each reset unchecked. `group_level +scenario=local +bursts=20
   +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
   random state of that first edge and is listed in `dv/expected_fail.txt`.
-- The accepted-throughput targets are missed. In the group test uniform random traffic reaches 39.3%
-  (minimal), 26.1% (Valiant), 40.0% (UGAL-L) and 41.0% (progressive) against 75%, and group shift under UGAL-L
-  reaches 2.4% against 40%, below the 8.3% of minimal routing. These are first measurements. Whether the
-  limit lies in the router, in the endpoints' injection or in the behavioral remote groups has not been
-  analysed, and UGAL-L doing worse than minimal under group shift points at the decision or at the remote
-  groups' transit. The `uniform` and `shift +mode=2` runs are listed in `dv/expected_fail.txt`.
+- The uniform-traffic figures of the group test (39.3% minimal, 26.1% Valiant, 40.0% UGAL-L, 41.0%
+  progressive, against 75%) were measured while every remote group sent requests to our clusters at 64λ/9
+  lines per cycle, which is the rate of all eight remote groups together. The test plan's own offered load of
+  4λ per terminal needs 8λ/9 from each, so the remote groups offered about eight times too much (capped at one
+  request per cycle each). In the minimal run each remote group then held about 2,100 flits that waited for
+  credits on its global link into our group (stalled in 98% of cycles), the link ports of our routers carried
+  only 0.35 to 0.45 flits per cycle, and our clusters got 0.01 flits per terminal per cycle of responses
+  against 0.38 of requests arriving at their memories. The generator now sends 8λ/9 per remote group. The
+  group test has not been run since the correction, because no group build could be made in time, so the
+  four `uniform` runs stay in `dv/expected_fail.txt` until they are measured.
+- Group shift under UGAL-L reaches 2.4% against 40%, below the 8.3% of minimal routing, which points at the
+  decision or at the remote groups' transit. The `shift +mode=2` run is listed in `dv/expected_fail.txt`.
+- The remote groups of the group test return a credit in only 80% of cycles, so each global link into a remote
+  group carries at most 0.8 flits per cycle. Uniform traffic at full load needs about 0.89 there, which bounds
+  the accepted throughput near 0.9 before anything in the group limits it.
 - Uniform random traffic under Valiant routing crosses two global links per packet, which in this group (two
   terminals and two global links per router) limits accepted throughput to about 50%. `uniform +mode=1` is
   therefore expected to miss the 75% target. This follows from the topology and has not been measured.
