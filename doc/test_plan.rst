@@ -52,6 +52,12 @@ between two packets for one output over every phase of the idle timer, with idle
 that no sleep request rises once the second head has passed the receive register. The ready scenario holds
 flits in one input behind a stalled output and checks link ready before and after the drain.
 
+The throughput scenario loads every input of the 8-port router at full rate with packets whose outputs are
+drawn evenly. The links send whenever they hold a credit and take every flit at once, with 2-cycle cables. Over
+a 2,000-cycle window after 500 cycles of warm-up, the flits leaving all outputs must average at least 0.75
+per port per cycle, so that one router does not hold the group below its target. Every packet is still checked
+by the scoreboard.
+
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
 checks the port, VC and rewritten head, the hop latency (9 cycles, or the wake bound plus one for a sleeping

@@ -666,6 +666,63 @@ module tb;
     if (worst > 10) board.error($sformatf("zero-load hop of %0d cycles exceeds 10", worst));
   endtask
 
+  // Uniform random traffic at full rate on every input. The links send whenever they hold a
+  // credit and the downstream buffers drain at once, so the router alone sets the accepted rate.
+  task automatic run_throughput();
+    int outs[$];
+    int warmup;
+    int window;
+    int cable;
+    int total;
+    int port_flits[NumPorts];
+    real accepted;
+    string line;
+    warmup = 500;
+    window = 2000;
+    cable = 2;
+    void'($value$plusargs("warmup=%d", warmup));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("cable=%d", cable));
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].cable_delay = cable;
+      setting[p].credit_delay = cable;
+      setting[p].send_percent = 100;
+      setting[p].release_percent = 100;
+      setting[p].hold_cycles = 0;
+      if (enabled(p)) outs.push_back(p);
+    end
+
+    for (int n = 0; n < packets_per_port; n++)
+    foreach (outs[i]) begin
+      int out_port;
+      do out_port = outs[$urandom%outs.size()]; while (out_port == outs[i] && outs[i] == Cfg.loop_port);
+      push(make_packet(outs[i], out_port, 0));
+    end
+
+    wait_cycles(warmup);
+    for (int p = 0; p < NumPorts; p++) port_flits[p] = 0;
+    for (int cycle_index = 0; cycle_index < window; cycle_index++) begin
+      @(negedge clk);
+      foreach (outs[i]) begin
+        if (tx_flit[outs[i]].valid) port_flits[outs[i]]++;
+        if (pending_flits(outs[i]) == 0) board.error($sformatf("port %0d ran out of packets in the window", outs[i]));
+      end
+    end
+    total = 0;
+    line = "throughput per output:";
+    foreach (outs[i]) begin
+      total += port_flits[outs[i]];
+      line = {line, $sformatf(" %0d %0.3f", outs[i], real'(port_flits[outs[i]]) / real'(window))};
+    end
+    accepted = real'(total) / real'(outs.size() * window);
+    $display("%s", line);
+    $display("uniform random, full rate on %0d inputs, cable %0d: accepted %0.3f flits per port per cycle", outs.size(),
+             cable, accepted);
+    // One router must not hold the group below its 75% target
+    if (accepted < 0.75) board.error($sformatf("accepted throughput %0.3f, below 0.75", accepted));
+    drain();
+  endtask
+
   task automatic run_wake();
     int wake;
     int worst;
@@ -1008,6 +1065,7 @@ module tb;
       "expiry": run_expiry();
       "ready": run_ready();
       "progressive": run_progressive();
+      "throughput": run_throughput();
 
       "quiet": run_quiet();
       default: $fatal(1, "unknown scenario %s", scenario);

@@ -108,6 +108,7 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Accepted throughput, uniform random, Valiant | at least 75% | 26.1% (missed), as above | `make test TESTS=group_level` (uniform +mode=1) |
 | Accepted throughput, uniform random, UGAL-L | at least 75% | 40.0% (missed), as above | `make test TESTS=group_level` (uniform +mode=2) |
 | Accepted throughput, uniform random, progressive | at least 75% | 41.0% (missed), as above | `make test TESTS=group_level` (uniform +mode=3) |
+| Accepted throughput of one router, uniform random at full rate on all eight ports | at least 75% (the group's target) | 71.3% (missed) | `make test TESTS=router_level` (throughput scenario, 8-port build) |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 2.4% (missed) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
@@ -161,6 +162,17 @@ weakness found while testing.
   against 0.38 of requests arriving at their memories. The generator now sends 8λ/9 per remote group. The
   group test has not been run since the correction, because no group build could be made in time, so the
   four `uniform` runs stay in `dv/expected_fail.txt` until they are measured.
+- One router alone saturates below the throughput target. router_level's throughput scenario (all eight ports
+  at full rate, outputs drawn evenly, links that never hold back) accepts 0.713 flits per port per cycle
+  against 0.75, so `router_level +scenario=throughput +packets=1500` is listed in `dv/expected_fail.txt`. Probes
+  of that run show every input with a head waiting for VC allocation, but only 0.38 heads granted per input per
+  cycle, which is exactly the packet rate. The switch allocator loses about 15% of input cycles to another
+  input of the same row winning the same output, 7% to a pick whose flit fails its checks at the output pick and
+  7% to no pick at all, and no credit or column-buffer limit appears. Offering the in-flight or held head again,
+  one VC grant per output VC instead of per output, and steering the input pick away from the output that
+  refused it last gave 0.704 to 0.715 in trial builds, which points at the single switch pick per input and
+  cycle. A second pick per input, taken by the row stage when the first loses, is one way to raise it and is
+  not built.
 - Group shift under UGAL-L reaches 2.4% against 40%, below the 8.3% of minimal routing, which points at the
   decision or at the remote groups' transit. The `shift +mode=2` run is listed in `dv/expected_fail.txt`.
 - The remote groups of the group test return a credit in only 80% of cycles, so each global link into a remote
