@@ -170,9 +170,11 @@ weakness found while testing.
   input of the same row winning the same output, 7% to a pick whose flit fails its checks at the output pick and
   7% to no pick at all, and no credit or column-buffer limit appears. Offering the in-flight or held head again,
   one VC grant per output VC instead of per output, and steering the input pick away from the output that
-  refused it last gave 0.704 to 0.715 in trial builds, which points at the single switch pick per input and
-  cycle. A second pick per input, taken by the row stage when the first loses, is one way to raise it and is
-  not built.
+  refused it last gave 0.704 to 0.715 in trial builds. A trial second switch pick per input, taken by the row
+  stage when the first pick loses and no other input of the row asks for that output, gave 0.734. That is still
+  short of 0.75, so the contention for output VCs would have to be cut as well. In 14% of input cycles every
+  waiting head finds its output VC held, and in 12% the offered head loses its output VC to a head of another
+  input. None of these changes is in the RTL.
 - Group shift under UGAL-L reaches 2.4% against 40%, below the 8.3% of minimal routing, which points at the
   decision or at the remote groups' transit. The `shift +mode=2` run is listed in `dv/expected_fail.txt`.
 - The remote groups of the group test return a credit in only 80% of cycles, so each global link into a remote
