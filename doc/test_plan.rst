@@ -56,7 +56,8 @@ The throughput scenario loads every input of the 8-port router at full rate with
 drawn evenly. The links send whenever they hold a credit and take every flit at once, with 2-cycle cables. Over
 a 2,000-cycle window after 500 cycles of warm-up, the flits leaving all outputs must average at least 0.75
 per port per cycle, so that one router does not hold the group below its target. Every packet is still checked
-by the scoreboard.
+by the scoreboard. A second run (``+vcs=09``) draws packets on VC 0 and VC 3 only, which is how minimal
+routing loads each link of the group.
 
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It

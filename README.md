@@ -108,7 +108,8 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Accepted throughput, uniform random, Valiant | at least 75% | 26.1% (missed), as above | `make test TESTS=group_level` (uniform +mode=1) |
 | Accepted throughput, uniform random, UGAL-L | at least 75% | 40.0% (missed), as above | `make test TESTS=group_level` (uniform +mode=2) |
 | Accepted throughput, uniform random, progressive | at least 75% | 41.0% (missed), as above | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput of one router, uniform random at full rate on all eight ports | at least 75% (the group's target) | 71.3% (missed) | `make test TESTS=router_level` (throughput scenario, 8-port build) |
+| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 71.3% (missed) | `make test TESTS=router_level` (throughput scenario, 8-port build) |
+| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 56.1% (missed) | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 2.4% (missed) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
@@ -162,19 +163,21 @@ weakness found while testing.
   against 0.38 of requests arriving at their memories. The generator now sends 8λ/9 per remote group. The
   group test has not been run since the correction, because no group build could be made in time, so the
   four `uniform` runs stay in `dv/expected_fail.txt` until they are measured.
-- One router alone saturates below the throughput target. router_level's throughput scenario (all eight ports
-  at full rate, outputs drawn evenly, links that never hold back) accepts 0.713 flits per port per cycle
-  against 0.75, so `router_level +scenario=throughput +packets=1500` is listed in `dv/expected_fail.txt`. Probes
-  of that run show every input with a head waiting for VC allocation, but only 0.38 heads granted per input per
-  cycle, which is exactly the packet rate. The switch allocator loses about 15% of input cycles to another
-  input of the same row winning the same output, 7% to a pick whose flit fails its checks at the output pick and
-  7% to no pick at all, and no credit or column-buffer limit appears. Offering the in-flight or held head again,
-  one VC grant per output VC instead of per output, and steering the input pick away from the output that
-  refused it last gave 0.704 to 0.715 in trial builds. A trial second switch pick per input, taken by the row
-  stage when the first pick loses and no other input of the row asks for that output, gave 0.734. That is still
-  short of 0.75, so the contention for output VCs would have to be cut as well. In 14% of input cycles every
-  waiting head finds its output VC held, and in 12% the offered head loses its output VC to a head of another
-  input. None of these changes is in the RTL.
+- One router alone saturates below the throughput target, and the limit is head-of-line blocking in the
+  per-VC input queues. router_level's throughput scenario (all eight ports at full rate, outputs drawn evenly,
+  links that never hold back) accepts 0.713 flits per port per cycle when packets use all six VCs and 0.561
+  when they use one VC per class (`+vcs=09`). Run by hand with a single VC (`+vcs=01`) it accepts 0.401, and
+  probes in a trial build of that run show each output VC held in only 16% to 19% of cycles while 0.8 heads on
+  average wait at the front of an input for it. The outputs idle behind heads for other outputs, as in any
+  FIFO-queued switch, and every packet also pays the cycle between its predecessor's tail grant and its own VC
+  allocation. Under minimal routing the group puts each class on one or two VCs per link, close to the
+  `+vcs=09` case. Group shift under minimal routing fits the same picture: the one global link toward group
+  g + 1 carries 0.67 flits per cycle in each direction, which gives the measured 8.3% instead of the 12.5%
+  bound. Trial builds that offered an ungranted or held head again, granted per output VC instead of per
+  output, steered the switch pick away from the output that refused it, passed the VC grant straight into the
+  switch pick, or added a second switch pick per input measured 0.704 to 0.734 with all VCs. The second offer,
+  the direct VC grant and the second switch pick measured 0.562 to 0.574 with one VC per class. Changes to the
+  allocators alone therefore do not remove the limit, and none of them is in the RTL. Both throughput runs of router_level are listed in `dv/expected_fail.txt`.
 - Group shift under UGAL-L reaches 2.4% against 40%, below the 8.3% of minimal routing, which points at the
   decision or at the remote groups' transit. The `shift +mode=2` run is listed in `dv/expected_fail.txt`.
 - The remote groups of the group test return a credit in only 80% of cycles, so each global link into a remote
