@@ -58,6 +58,13 @@ head's age on the link must lie within the scoreboard's window of its sent age p
 saturated at 65,535. A wait of 280,000 cycles wraps even the 18-bit stamp difference, so only the stale
 marking can saturate it.
 
+The throughput scenario loads every input of the 8-port router at full rate with packets whose outputs are
+drawn evenly. The links send whenever they hold a credit and take every flit at once, with 2-cycle cables. Over
+a 2,000-cycle window after 500 cycles of warm-up, the flits leaving all outputs must average at least 0.75
+per port per cycle, so that one router does not hold the group below its target. Every packet is still checked
+by the scoreboard. A second run (``+vcs=09``) draws packets on VC 0 and VC 3 only, which is how minimal
+routing loads each link of the group.
+
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
 checks the port, VC and rewritten head, the hop latency (9 cycles, or the wake bound plus one for a sleeping
@@ -228,9 +235,10 @@ Each cluster of our group issues one-line reads and writes (two 32-byte beats, h
 at random cycles into an unbounded queue in front of its initiator port, at λ lines per cycle. A line costs
 two flits on average in each direction, because a read is a one-flit request and a three-flit response and a
 write the reverse. Under uniform traffic each cluster sends to one of the 72 clusters of the nine groups at
-random, and every remote group sends requests to our clusters at the rate uniform traffic gives it (8/9 x 8λ
-lines per cycle). Under group shift our clusters send only to group g + 1 and no remote group sends requests
-to us, so each direction of our terminal links carries one flow.
+random, and every remote group sends requests to our clusters at the rate uniform traffic gives it. A remote
+group has eight clusters, and 8 of the 72 clusters they send to are ours, so each remote group sends 8λ/9 lines
+per cycle and all eight together 64λ/9. Under group shift our clusters send only to group g + 1 and no remote
+group sends requests to us, so each direction of our terminal links carries one flow.
 
 The offered load is the number of flits bound for our eight terminals per terminal per cycle, 4λ under
 uniform traffic and 2λ under group shift. The scenarios offer 1.0. The accepted throughput is the number of
