@@ -58,10 +58,13 @@ checks the port, VC and rewritten head, the hop latency (9 cycles, or the wake b
 port) and the diversion events, and it ends with runs of back-to-back heads. Random runs with marked heads
 accept the minimal port or any eligible global port.
 
-group_level also runs a quiet scenario. After mixed traffic has stopped and every link port of the group
-sleeps, probes bound into every cj_clock_gate, cj_sram_sp and cj_rf_1r1w of the four nodes must see no enable
-high for 5,000 cycles. router_full is the same testbench at
-the product size, run by ``make test-product``.
+group_level also runs a quiet scenario. After mixed traffic has stopped, every credit is home and every link
+port of the group sleeps, probes bound into every cj_clock_gate, cj_sram_sp and cj_rf_1r1w of the four nodes
+must see no enable high for 5,000 cycles. Each node is a Verilator hierarchical block with its own copy of the
+probe package, so ``group_node`` takes the window as an input and brings out its probe counts and the number of
+enable samples it saw high. The run also fails when a node has fewer probes than the gates and banks listed in
+the microarchitecture (425 clock gates, 80 SRAM banks), no register-file probe, or counts that differ from the
+other nodes. router_full is the same testbench at the product size, run by ``make test-product``.
 
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model
 that returns responses in random order, late, with wrong incarnation or generation, or poisoned. An AXI
@@ -132,8 +135,10 @@ registers and counters    STATUS drained at the end, every event counter against
 ========================  ===================================================================================
 
 The flit counters follow each packet along its minimal path through the group, so the terminal and loopback
-ports are checked as well as the link ports. BELLOW_CONFLICTS has no transaction-level reference and is not
-checked, and neither are the sleep counters of the internal ports while ``IDLE_TIME`` is not 0.
+ports are checked as well as the link ports. BELLOW_CONFLICTS has no transaction-level reference, so it is
+only checked to be no more than the flits written into the router's input buffers (the sum of its FLITS_IN).
+The terminal and loopback ports never sleep, so their SLEEP_CYCLES and WAKES must read zero. The sleep
+counters of the link ports are counted at the pins by the rule of the specification (Event counters).
 
 =============  ==============================================================================================
 Scenario       Stimulus
@@ -163,9 +168,9 @@ but never after a later write of its ID to the same line, and the counters must 
 lifetime drop or a late response.
 
 The local, loopback, hot, apb, enable, errors and reset scenarios pass. The remote and overwrite scenarios
-fail only on the WAKES counters, interleave reads wrong data, and the quiet scenario cannot bind its probes in
-the hierarchical build. These failures, and the reasons for them, are in the README known issues. Reset of one
-node alone is not written yet.
+fail only on the WAKES counters, interleave reads wrong data, and the quiet scenario's check through the
+``group_node`` ports has not been run yet. These failures, and the reasons for them, are in the README known
+issues. Reset of one node alone is not written yet.
 
 Because the nodes are a hierarchical block, they show an asynchronous reset assertion only from the next clock
 edge, so the quiet-output and link checks skip the first edge of each reset.

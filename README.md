@@ -129,24 +129,32 @@ weakness found while testing.
   `dv/expected_fail.txt` fail for the reasons in the next lines.
 - The WAKES counter reads one or two less than the link models count in the group test, which fails
   `group_level +scenario=remote`, `overwrite`, `quiet`, `progressive`, `lastcredit`, `light`, `wake` and
-  `cancel` on that check alone or beside the reasons given below. The register block counts a fall of sleep request only when the
-  acknowledge was already high in the cycle before, while the testbench also counts a fall in the cycle where
-  the acknowledge rises. The specification (Event counters) does not settle that case, so it must be made
-  exact and one side changed.
-- `group_level +scenario=wake` also reads FLITS_IN of several ports below the reference (for example 115
-  against 126 on terminal port 0 of router 0), which has not been traced. Its wake-bound measurement passes
-  the testbench's own check, but it reports a worst head at wake latency + 7 cycles with a wake latency of 4
-  and a one-cycle cable, against wake latency + 4 and + 5 at latencies 16, 40 and 100. The testbench counts
-  from another reference point than router_level, and the two have not been reconciled with the requirement
-  of wake latency + 6.
+  `cancel` on that check alone or beside the reasons given below. The specification (Event counters) now
+  counts a wake in cycle c when the sleep request is high in cycle c - 1 and low in cycle c while the
+  acknowledge is high in cycle c, and the testbench counts exactly that from the levels on the node's pins.
+  The register block counts a fall only when the acknowledge was already high in the cycle before, so it
+  misses a wake whose acknowledge rises as the request falls. The WAKES error message gives the number of such
+  wakes. These runs keep failing until the register block follows the specification.
+- `group_level +scenario=wake` read FLITS_IN of terminal ports below the reference (for example 115 against
+  126 on terminal port 0 of router 0). This was a testbench error. The reference expected a response for every
+  request that reached a global port, including transit packets between two remote groups, and walked it from
+  the terminal of our group that has the same router and terminal number as the packet's destination. It now
+  expects a response only for requests to our own clusters. The corrected wake and cancel runs have not been
+  run yet. The wake run measures as the specification (Latency and wake) does, with the head on the receive
+  pins in cycle 1, and reports the cycle in which it is on the transmit pins. Its last figures, cycle wake
+  latency + 7 at a latency of 4 and + 4 or + 5 at latencies 16, 40 and 100, are therefore 6, 3 and 4 cycles
+  after the receive cycle. router_level's figure of wake latency + 3 counts cycles after the receive cycle, so
+  the two agree at the longer latencies. The extra cycles at a latency of 4 have not been traced.
 - `group_level +scenario=interleave` reads wrong data (4 errors, for example ID 65 of master 4 reading 0x05
   where only 0x21 is allowed) when the memories interleave the read data of different IDs. The same case
-  passes in endpoint_level and ep_target_netif, so the fault may be in the new group memory model or in the
-  target side under the group's traffic. It has not been found yet.
-- The group quiet check (`group_level +scenario=quiet`) cannot run in the hierarchical build. Its probes are
-  bound inside the node, which Verilator compiles as a separate model, so they never reach the testbench's
-  package and the check fails with "no probe is bound". router_level's quiet scenario, with the same probes,
-  passes for one router, and endpoint_power checks the endpoints.
+  passes in endpoint_level and ep_target_netif. A reading of the group memory model found no break of AXI:
+  its IDs are unique among outstanding transactions, each read returns its two beats in order with RLAST on
+  the second, beats of different IDs interleave only between those beats, and a beat is held unchanged while
+  RREADY is low. The fault has not been traced to the target side yet.
+- The group quiet check (`group_level +scenario=quiet`) could not run in the hierarchical build, because its
+  probes bind inside the node, which Verilator compiles as a separate model with its own copy of the probe
+  package. `group_node` now takes the quiet window as an input and brings out its probe counts and the enable
+  samples it saw high, but the new check has not been run yet, so the run stays listed.
 - In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
   the group test leaves the first edge of each reset unchecked. `group_level +scenario=local +bursts=20
   +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
@@ -166,9 +174,9 @@ weakness found while testing.
   for a quarter fewer wakes with the high penalty rather than for any reduction. It measured 512 wakes with
   SLEEP_PENALTY 1023 against 554 with 0, so light UGAL-L traffic does not yet consolidate onto awake links as
   the requirements ask.
-- The group test does not check BELLOW_CONFLICTS, which has no transaction-level reference, nor the sleep
-  counters of the ports inside the node while IDLE_TIME is not 0. In its adaptive runs the per-port flit counts
-  are left out of the final counter check, because the reference follows minimal routes.
+- The group test checks BELLOW_CONFLICTS only against the flits written into the input buffers, because it
+  has no transaction-level reference. In its adaptive runs the per-port flit counts are left out of the final
+  counter check, because the reference follows minimal routes.
 - No timing figure for cj_dfr exists yet. `make synth` runs end to end on single units (cj_credit_mgr alone
   gives 1,100 cells), but the first full cj_dfr run had not finished after 1.5 hours on a heavily loaded
   machine, so no path has been fixed. The likely long paths are the column drain (sequence match, 8:1 mux,
