@@ -127,6 +127,10 @@ weakness found while testing.
   link flush, then an APB, AXI and link access in the first cycle after reset), DR7, DR8, the ENABLE race and
   the timeout, late-response, lifetime and route-drop counters are checked at the top. The runs listed in
   `dv/expected_fail.txt` fail for the reasons in the next lines.
+- The latest group testbench changes have not been built or run at the product size: sleep counting at the
+  node's pins, the quiet check through `group_node` ports, the reference fix for transit packets, zero sleep
+  counts on terminal and loopback ports and the BELLOW_CONFLICTS bound. The pass and fail lists of the group
+  test in these notes come from the runs before them.
 - The WAKES counter reads one or two less than the link models count in the group test, which fails
   `group_level +scenario=remote`, `overwrite`, `quiet`, `progressive`, `lastcredit`, `light`, `wake` and
   `cancel` on that check alone or beside the reasons given below. The specification (Event counters) now
