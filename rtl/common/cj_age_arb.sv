@@ -1,7 +1,8 @@
 // Age arbiter: non-speculative first, then highest rank, then round robin.
-// The survivors are exactly the requests with the largest key {nonspec, rank}. We
-// find them in parallel: each request's key is decoded to one-hot, the highest key
-// present is picked, and a round-robin arbiter breaks ties among its requests.
+// The candidates are narrowed one key bit at a time from the speculation flag
+// down to the rank LSB, keeping those with the bit set whenever any has it, so
+// the survivors are exactly the requests with the largest key. A round-robin
+// arbiter then breaks ties among the survivors.
 module cj_age_arb #(
     parameter int unsigned N = 4,
     parameter int unsigned RankWidth = cj_pkg::RankWidth,
@@ -19,32 +20,28 @@ module cj_age_arb #(
 );
 
   localparam int unsigned KeyWidth = RankWidth + 1;
-  localparam int unsigned Keys = 1 << KeyWidth;
 
-  logic [   N-1:0][KeyWidth-1:0] key;
-  logic [   N-1:0][    Keys-1:0] key_hot;
-  logic [Keys-1:0]               present;
-  logic [Keys-1:0]               top;
-  logic [   N-1:0]               oldest;
+  logic [N-1:0][KeyWidth-1:0] key;
+  logic [N-1:0]               oldest;
 
   for (genvar i = 0; i < N; i++) begin : g_key
     assign key[i] = {nonspec_i[i], rank_i[i]};
-    assign key_hot[i] = req_i[i] ? Keys'(1) << key[i] : '0;
   end
 
-  // A serial narrowing, one key bit at a time, chained five wide reductions on the
-  // allocators' critical path, so the largest key is taken from one-hot codes instead
+  // Narrow by key bit, MSB first
   always_comb begin
-    present = '0;
-    for (int i = 0; i < N; i++) begin
-      present = present | key_hot[i];
+    logic [N-1:0] survivors;
+    logic [N-1:0] with_bit;
+    survivors = req_i;
+    for (int b = KeyWidth - 1; b >= 0; b--) begin
+      for (int i = 0; i < N; i++) begin
+        with_bit[i] = survivors[i] & key[i][b];
+      end
+      if (|with_bit) begin
+        survivors = with_bit;
+      end
     end
-    for (int k = 0; k < Keys; k++) begin
-      top[k] = present[k] && (k == Keys - 1 || (present >> (k + 1)) == '0);
-    end
-    for (int i = 0; i < N; i++) begin
-      oldest[i] = (key_hot[i] & top) != '0;
-    end
+    oldest = survivors;
   end
 
   cj_rr_arb #(
