@@ -129,8 +129,10 @@ module cj_vc_alloc #(
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_output
     logic [      NumPorts-1:0] request;
+    /* verilator lint_off UNUSEDSIGNAL */  // the one-hot form of the grant is used
     logic [PortIndexWidth-1:0] grant_index;
     logic                      grant_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar i = 0; i < NumPorts; i++) begin : g_request
       assign request[i] = live[i] && offer_port_q[i] == PortWidth'(o);
@@ -150,8 +152,16 @@ module cj_vc_alloc #(
         .valid_o      (grant_valid)
     );
 
+    // The one-hot grant selects the output VC directly, which is shorter than encoding the
+    // index and multiplexing by it
     for (genvar v = 0; v < NumVcs; v++) begin : g_acquire
-      assign acquire[o][v] = grant_valid && offer_out_vc_q[grant_index] == VcWidth'(v);
+      logic [NumPorts-1:0] takes;
+
+      for (genvar i = 0; i < NumPorts; i++) begin : g_input
+        assign takes[i] = grant[o][i] && offer_out_vc_q[i] == VcWidth'(v);
+      end
+
+      assign acquire[o][v] = takes != '0;
     end
   end
 
