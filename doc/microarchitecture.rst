@@ -456,7 +456,10 @@ OpenSTA at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the
 ``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions. The design is
 never flattened. read_slang writes one module per instance, and ``syn/dedup.py`` merges the copies that are
 identical once their children are merged. The 2,756 module instances of cj_dfr come down to 85 distinct
-modules, each mapped once, and OpenSTA links the hierarchical netlist. The run uses one core and stayed near 2 GB, but it takes well over an hour.
+modules, each mapped once, and OpenSTA links the hierarchical netlist. Yosys uses one core and stays near
+2 GB. Mapping cj_router alone (3.7 million cells) took about 11 minutes on a lightly loaded machine, but
+OpenSTA needs more than 12 GB to link and time that netlist, so the router must be timed on a machine with
+that much memory free. The whole cj_dfr takes well over an hour.
 
 =============================================  ============  ==================================================
 Memory                                         Shape         Synthesized as

@@ -95,6 +95,12 @@ times the hierarchical netlist with OpenSTA at the slow corner against the 2,604
 `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`. The flow, its memory mapping and its timing budget are
 described in the microarchitecture document, section "Synthesis and timing".
 
+The whole cj_dfr has not finished one synthesis run on this machine, so we time the router and one endpoint
+separately, both at the product size (`cj_pkg::DefaultCfg`), and the units on the likely long paths alone. A
+unit timed alone gives every other port 40% of the cycle outside it, so a path that passes from one unit to
+the next is judged against that budget and not against the real logic on the far side. The figures below
+say which paths are of that kind.
+
 ## Measured results
 
 | Figure | Requirement | Measured | Make target |
@@ -113,6 +119,13 @@ described in the microarchitecture document, section "Synthesis and timing".
 | Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
+| Setup slack at the slow corner, cj_router of main, unbuffered mapping (3,734,460 cells, 708,756 µm²) | no negative slack at 2,604 ps | WNS -7,791 ps, TNS -930,784,960 ps, see the known issues | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` on main, timed again alone because the first OpenSTA run ran out of memory |
+| Setup slack at the slow corner, cj_endpoint (248,694 cells, 60,577 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -343 ps. The 3 failing endpoints are event outputs: DECERR from the AXI address (-207 ps), TIMEOUT (-132 ps) and LATE (-3 ps) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack, cj_vc_alloc alone (103,859 cells, 11,496 µm²) | no negative slack at 2,604 ps | worst register to register -201 ps (-587 ps before the one-hot acquire). WNS -1,188 ps, TNS -319,252 ps, led by offer registers to `va_grant_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_switch_alloc alone (156,357 cells, 16,909 µm²) | no negative slack at 2,604 ps | WNS -1,706 ps, TNS -3,182,460 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
+| Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
+| Setup slack, cj_route_compute alone (6,301 cells, 620 µm²) | no negative slack at 2,604 ps | met, worst slack +549 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, 3 survivors listed below | `make mutants` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
 
@@ -169,14 +182,33 @@ weakness found while testing.
 - The group test does not check BELLOW_CONFLICTS, which has no transaction-level reference, nor the sleep
   counters of the ports inside the node while IDLE_TIME is not 0. In its adaptive runs the per-port flit counts
   are left out of the final counter check, because the reference follows minimal routes.
-- No timing figure for cj_dfr exists yet. `make synth` runs end to end on single units (cj_credit_mgr alone
-  gives 1,100 cells), but the first full cj_dfr run had not finished after 1.5 hours on a heavily loaded
-  machine, so no path has been fixed. The likely long paths are the column drain (sequence match, 8:1 mux,
-  link guard and the age add), the 32-input VC output pick into the switch grant and the credit draw, route
-  computation's table chain, the progressive decision in the receive-register cycle, the endpoint's response
-  head check and the target's memory-ready path into the ejection read.
-- The 512-word register files map to tiles of fakeregfile_128x64 in synthesis only, and no test has run that
-  variant of cj_rf_1r1w.
+- cj_dfr has not been synthesized as a whole, and the router of this branch has no timing figure. Its
+  mapping with the flow of this branch did not finish within the session on the loaded machine. The only
+  router figure is from main's netlist, mapped before abc was given a driver and load, so it was not buffered.
+  Its worst paths are single gates driving a few hundred loads, a 6.7 ns INVx1 in the slot-pool store of the
+  deep input ports (-7,791 ps) and a 3.4 ns NOR2x1 in a column buffer's FIFO in front of the output port
+  (-7,001 ps), so it says little about the logic depth. OpenSTA needed more than 12 GB for that netlist.
+- The router's allocation stage still fails when its units are timed alone. In cj_vc_alloc the output pick
+  misses by 201 ps from the offer registers, and its grant reaches `va_grant_o` 1,188 ps late against the
+  unit budget, on its way into the switch grant. In cj_switch_alloc the path from `can_send_i` through the
+  row grant to the credit draw misses by 1,706 ps against the 520 ps that a pass-through path gets alone.
+  Two changes were tried on the VC path. Finding the largest age key from one-hot codes made it worse
+  (-634 ps against -537 ps, at twice the area) and was taken back. Selecting the acquired output VC from the
+  one-hot grant took the worst register-to-register slack from -587 ps to -201 ps. The draws now come from the
+  final row grants without the OR over all outputs, which was not timed before and after on the same flow.
+  What is left needs a pipeline change to the allocation stages, for example a registered credit draw, which
+  has not been made.
+- abc maps each module on its own, so a register that fans out into many child instances is not buffered
+  across the boundary. In cj_vc_alloc one rank register drives all 32 output arbiters through a single INVx1
+  (880 ps). The figures include such delays, which a flow with buffer repair would remove.
+- The endpoint's event outputs fail their unit budget (DECERR by 207 ps, TIMEOUT by 132 ps, LATE by 3 ps). In
+  cj_dfr they end at counter enables in cj_regs_counters, which have not been timed together with them.
+- The paths on the list of likely long paths that pass when timed alone were not timed in the router as a
+  whole: the column drain through the link guard and the age add, route computation (met, +549 ps), the
+  progressive decision, the endpoint's response head check and the target's memory-ready path (the endpoint
+  run found no failing path there).
+- The register files above 4,096 bits map to tiles of fakeregfile_128x64 or fakeregfile_64x64 in synthesis
+  only, and no test has run that variant of cj_rf_1r1w.
 - make pnr, formal (SymbiYosys), coverage and the idle-power run (gate-level activity, report_power at the
   typical corner) are not set up.
 - Ages are kept as differences of 16-bit time stamps (the router's output port and the endpoint's network
@@ -205,6 +237,8 @@ weakness found while testing.
   that reaches a module output (pick_spec_o, next_write_word_o) which the user reads only with its valid flag,
   so a proof must cover the user too. An eqy run of M028 on cj_regs did not get through its partition step in
   15 minutes.
+- M007 and M013 moved to new lines of cj_input_port when its receive stage became cj_input_receive, and
+  M007 now names the receive valid `rx_valid`. Neither has been run again since.
 - `.ci/run` took 35 minutes of wall time (187 minutes of CPU time) on this 8-core machine from a clean clone
   with an empty HOME, with another group-test build sharing the machine for its first half. That misses the
   ten-minute aim. The group test's 26 runs (several of them 4 to 5 minutes each) and the mutants' rebuilds take
