@@ -62,7 +62,8 @@ run per line (a test without `run.args` runs once with none). `make test TESTS="
 tests. Tests whose `test.f` files are equal share one build, so a new scenario for an existing testbench costs no
 extra compile, whether it is a line in `run.args` or a new folder with a copy of `test.f`. Every run is a job of
 its own, so the runs of one test spread over the free cores once their build is done. Builds with the largest
-file lists start first, because they take longest.
+file lists start first, because they take longest, and their runs are queued ahead of the others. The group
+test's build therefore starts at once and its runs take the first free slots when it is done.
 
 Every check script hands its work to make as a list of jobs. `JOBS` sets the number of job slots (the core count
 by default). Under `make -j` the scripts take their slots from make instead, so in `.ci/run` the four targets
@@ -79,15 +80,32 @@ node once as a Verilator hierarchical block (`dv/top/group_node.sv`, `dv/top/gro
 it four times. Its build took 4.4 to 7.4 minutes on this 8-core machine beside other jobs, so it runs in
 `make test`.
 
-Each mutant's test first runs on an unchanged copy of the tree. The mutant is then applied to a copy of its
-own, built and run with every line of `run.args`. Only a failing run kills it, and the testbench's cycle
-watchdog counts as a failing run. A build error or the 1,200 s wall-clock limit of a run is reported as
-`no-build` or `timeout` and fails `make mutants`, as an unlisted survivor does.
+A `test.f` can pass make variables to its own C++ compile with Verilator's `-MAKEFLAGS` option, which the
+scripts hand to the model's make. The group test sets `-MAKEFLAGS OPT_FAST=-O1`, so the per-cycle code of the
+model is compiled at -O1 and the rest stays at -O0, because its 26 runs cost far more CPU time than its build.
+On router_level, built by hand with the same setting, the runs were four to six times faster (0.30 s of CPU
+time instead of 1.65 s for the longest) and the cold build took 645 s of CPU time instead of about 450 s. The
+group test itself has not yet been timed at -O1.
+
+Each mutant is applied to a copy of the tree of its own, built and run with every line of `run.args`. Only a
+failing run kills it, and the testbench's cycle watchdog counts as a failing run. A build error or the 1,200 s
+wall-clock limit of a run is reported as `no-build` or `timeout` and fails `make mutants`, as an unlisted
+survivor does. A mutant counts only if its test passed on the unchanged tree, and is reported as
+`baseline-fail` otherwise. When `test` and `mutants` are goals of one make, as in `.ci/run`, the mutants run
+inside make test's scheduler. Each one waits for make test's build of its configuration, so the compiler cache
+holds the unchanged objects, and make test's own results of that test are the baseline. Nothing is then built
+or run twice, and make test prints the mutant results after its own. `make mutants` alone first runs each test
+on an unchanged copy of the tree, and so does a combined make for a mutant test that `TESTS` leaves out.
 
 The model headers are included as text instead of through gcc's precompiled header, because gcc writes a
 different precompiled header on every build and ccache would then miss on every file that uses it. On the
 crossbar test this made a mutant rebuild take 29 s of CPU time instead of 229 s, at the price of about 70%
 more CPU time for the first build of a configuration.
+
+Every build, run, lint and elaboration job writes its wall and CPU time beside its log, and
+`scripts/cpu_times.sh build` sums them per target and lists the largest items. When several checkouts share a
+machine, `BUILD_LOCK=<file>` (for example `make test BUILD_LOCK=/tmp/group.lock`) makes every hierarchical build
+wait on that file with flock, so that only one group test builds at a time.
 
 `make synth` maps cj_dfr to the ASAP7 cells and memory macros of the OpenROAD flow's platform with Yosys and
 times the hierarchical netlist with OpenSTA at the slow corner against the 2,604 ps clock. It runs outside CI.
@@ -206,9 +224,9 @@ weakness found while testing.
   so a proof must cover the user too. An eqy run of M028 on cj_regs did not get through its partition step in
   15 minutes.
 - `.ci/run` took 35 minutes of wall time (187 minutes of CPU time) on this 8-core machine from a clean clone
-  with an empty HOME, with another group-test build sharing the machine for its first half. That misses the
-  ten-minute aim. The group test's 26 runs (several of them 4 to 5 minutes each) and the mutants' rebuilds take
-  most of it.
-- `make mutants` builds and runs its tests again on an unchanged copy of the tree, beside `make test`. When
-  both compile one configuration at the same time ccache saves nothing, so `.ci/run` pays for those builds
-  twice.
+  with an empty HOME, with another group-test build sharing the machine for its first half. That run still built
+  and ran the mutants' tests a second time and compiled the group test at -O0. No clean run with the mutants in
+  make test and the group test at -O1 has finished yet, because the shared machine ran at a load of about 30
+  and the group builds queue on one lock, so whether it now meets the ten-minute aim is not known. In the partial
+  runs lint took 3.5 minutes of CPU time, elab 7.6 (4.3 of them for cj_dfr and 3.2 for cj_router), and the
+  mutants' separate baseline, which the combined make no longer runs, 20 minutes, nearly all of it C++ builds.
