@@ -228,5 +228,8 @@ weakness found while testing.
   and ran the mutants' tests a second time and compiled the group test at -O0. No clean run with the mutants in
   make test and the group test at -O1 has finished yet, because the shared machine ran at a load of about 30
   and the group builds queue on one lock, so whether it now meets the ten-minute aim is not known. In the partial
-  runs lint took 3.5 minutes of CPU time, elab 7.6 (4.3 of them for cj_dfr and 3.2 for cj_router), and the
-  mutants' separate baseline, which the combined make no longer runs, 20 minutes, nearly all of it C++ builds.
+  runs lint took 3.5 minutes of CPU time, elab 7.6 (4.3 of them for cj_dfr and 3.2 for cj_router), the test
+  builds other than the group test about 30 and the 30 mutants 15 (8 s to 80 s each). The mutants' separate
+  baseline, which the combined make no longer runs, took 20 minutes, nearly all of it C++ builds, but ccache had
+  spared make test most of the same builds, so leaving it out saves only about 4 minutes. That leaves the group
+  test's 26 runs as the largest item, at roughly 95 minutes of CPU time at -O0 by difference from the total.
