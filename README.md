@@ -232,4 +232,4 @@ weakness found while testing.
   builds other than the group test about 30 and the 30 mutants 15 (8 s to 80 s each). The mutants' separate
   baseline, which the combined make no longer runs, took 20 minutes, nearly all of it C++ builds, but ccache had
   spared make test most of the same builds, so leaving it out saves only about 4 minutes. That leaves the group
-  test's 26 runs as the largest item, at roughly 95 minutes of CPU time at -O0 by difference from the earlier 187-minute total.
+  test's 26 runs as the largest item, at roughly 100 minutes of CPU time at -O0 by difference from the earlier 187-minute total.
