@@ -95,16 +95,25 @@ module cj_switch_alloc #(
   logic [NumRows-1:0][NumPorts-1:0][Subswitch-1:0] final_grant;
 
   for (genvar r = 0; r < NumRows; r++) begin : g_row
-    logic [Subswitch-1:0]                nonspec;
-    logic [Subswitch-1:0][RankWidth-1:0] rank;
+    logic [Subswitch-1:0][  RankWidth:0] key;
+    logic [Subswitch-1:0][Subswitch-1:0] beats;
 
     for (genvar k = 0; k < Subswitch; k++) begin : g_member
-      assign nonspec[k] = !pick_spec[r*Subswitch+k];
-      assign rank[k] = pick_rank[r*Subswitch+k];
+      assign key[k] = {!pick_spec[r*Subswitch+k], pick_rank[r*Subswitch+k]};
+    end
+
+    // The keys come from the pick registers, so we compare the four members once per row and
+    // each output only masks the result with its requests. This keeps the age order off the
+    // path from the credit check to the grant.
+    for (genvar k = 0; k < Subswitch; k++) begin : g_beats
+      for (genvar j = 0; j < Subswitch; j++) begin : g_other
+        assign beats[k][j] = key[j] > key[k];
+      end
     end
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
       logic [  Subswitch-1:0] row_request;
+      logic [  Subswitch-1:0] oldest;
       logic [  Subswitch-1:0] row_grant;
       logic [OffsetWidth-1:0] row_index;
       logic                   row_valid;
@@ -113,18 +122,17 @@ module cj_switch_alloc #(
         localparam int unsigned Input = r * Subswitch + k;
 
         assign row_request[k] = request[Input] && pick_port[Input] == PortWidth'(o);
+        assign oldest[k] = row_request[k] && (row_request & beats[k]) == '0;
         assign final_grant[r][o][k] = row_grant[k]
             && (!pick_spec[Input] || (va_grant_i[Input].valid && va_grant_i[Input].vc == pick_vc[Input]));
       end
 
-      cj_age_arb #(
+      cj_rr_arb #(
           .N(Subswitch)
       ) u_pick (
           .clk_i        (slice_clk_i[o]),
           .rst_ni       (rst_ni),
-          .req_i        (row_request),
-          .nonspec_i    (nonspec),
-          .rank_i       (rank),
+          .req_i        (oldest),
           .advance_i    (final_grant[r][o] != '0),
           .grant_o      (row_grant),
           .grant_index_o(row_index),
@@ -203,6 +211,12 @@ module cj_switch_alloc #(
       assert property ($onehot0(final_grant[r][o]));
       a_column_free :
       assert property (xbar_grant_o[r][o].valid |-> col_free_i[r][o]);
+
+      for (genvar k = 0; k < Subswitch; k++) begin : g_check_member
+        a_row_grant_oldest :
+        assert property (g_row[r].g_output[o].row_grant[k] |-> g_row[r].g_output[o].row_request[k]
+            && (g_row[r].g_output[o].row_request & g_row[r].beats[k]) == '0);
+      end
     end
   end
 
