@@ -122,7 +122,7 @@ say which paths are of that kind.
 | Setup slack at the slow corner, cj_router of main, unbuffered mapping (3,734,460 cells, 708,756 µm²) | no negative slack at 2,604 ps | WNS -7,791 ps, TNS -930,784,960 ps, see the known issues | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` on main, timed again alone because the first OpenSTA run ran out of memory |
 | Setup slack at the slow corner, cj_endpoint (248,694 cells, 60,577 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -343 ps. The 3 failing endpoints are event outputs: DECERR from the AXI address (-207 ps), TIMEOUT (-132 ps) and LATE (-3 ps) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, cj_vc_alloc alone (103,859 cells, 11,496 µm²) | no negative slack at 2,604 ps | worst register to register -201 ps (-587 ps before the one-hot acquire). WNS -1,188 ps, TNS -319,252 ps, led by offer registers to `va_grant_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_switch_alloc alone (156,357 cells, 16,909 µm²) | no negative slack at 2,604 ps | WNS -1,706 ps, TNS -3,182,460 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_switch_alloc alone (143,669 cells, 14,977 µm²) | no negative slack at 2,604 ps | WNS -1,218 ps (-1,706 ps before the row key compare), TNS -1,808,584 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
 | Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
 | Setup slack, cj_route_compute alone (6,301 cells, 620 µm²) | no negative slack at 2,604 ps | met, worst slack +549 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
@@ -191,11 +191,12 @@ weakness found while testing.
 - The router's allocation stage still fails when its units are timed alone. In cj_vc_alloc the output pick
   misses by 201 ps from the offer registers, and its grant reaches `va_grant_o` 1,188 ps late against the
   unit budget, on its way into the switch grant. In cj_switch_alloc the path from `can_send_i` through the
-  row grant to the credit draw misses by 1,706 ps against the 520 ps that a pass-through path gets alone.
+  row grant to the credit draw misses by 1,218 ps against the 520 ps that a pass-through path gets alone.
   Two changes were tried on the VC path. Finding the largest age key from one-hot codes made it worse
   (-634 ps against -537 ps, at twice the area) and was taken back. Selecting the acquired output VC from the
-  one-hot grant took the worst register-to-register slack from -587 ps to -201 ps. The draws now come from the
-  final row grants without the OR over all outputs, which was not timed before and after on the same flow.
+  one-hot grant took the worst register-to-register slack from -587 ps to -201 ps. On the switch path the draws
+  now come from the final row grants without the OR over all outputs (not timed before and after on the same
+  flow), and comparing the row members' keys once per row took the worst slack from -1,706 ps to -1,218 ps.
   What is left needs a pipeline change to the allocation stages, for example a registered credit draw, which
   has not been made.
 - abc maps each module on its own, so a register that fans out into many child instances is not buffered
