@@ -200,14 +200,15 @@ weakness found while testing.
   What is left needs a pipeline change to the allocation stages, for example a registered credit draw, which
   has not been made.
 - abc maps each module on its own, so a register that fans out into many child instances is not buffered
-  across the boundary. In cj_vc_alloc one rank register drives all 32 output arbiters through a single INVx1
-  (880 ps). The figures include such delays, which a flow with buffer repair would remove.
+  across the boundary. In the cj_vc_alloc run with the one-hot arbiters one rank register drove all 32 output
+  arbiters through a single INVx1 (880 ps). The figures include such delays, which a flow with buffer repair
+  would remove.
 - The endpoint's event outputs fail their unit budget (DECERR by 207 ps, TIMEOUT by 132 ps, LATE by 3 ps). In
   cj_dfr they end at counter enables in cj_regs_counters, which have not been timed together with them.
-- The paths on the list of likely long paths that pass when timed alone were not timed in the router as a
-  whole: the column drain through the link guard and the age add, route computation (met, +549 ps), the
-  progressive decision, the endpoint's response head check and the target's memory-ready path (the endpoint
-  run found no failing path there).
+- The column drain through the link guard and the age add, and the progressive decision in the receive
+  cycle, have not been timed across their units. Alone, the column drain leaves cj_xbar_output at 771 ps and
+  route computation meets with +549 ps. The endpoint run found no failing path in the response head check or
+  in the target's memory-ready path into the ejection read.
 - The register files above 4,096 bits map to tiles of fakeregfile_128x64 or fakeregfile_64x64 in synthesis
   only, and no test has run that variant of cj_rf_1r1w.
 - make pnr, formal (SymbiYosys), coverage and the idle-power run (gate-level activity, report_power at the
