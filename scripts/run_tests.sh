@@ -146,7 +146,7 @@ makefile=$out/tests.mk
   # The mutants join this make after every test run, and take these builds and results
   # as their baseline
   if [ -n "$mutants" ]; then
-    scripts/mutants.sh plan "$mutants" "$seed" "$out" $order > /dev/null || exit 1
+    scripts/mutants.sh plan "$mutants" "$seed" "$out" $order >&2 || { echo "FAIL mutants (no plan)" >&2; exit 1; }
     echo "include $(cd "$mutants" && pwd)/mutants.mk"
   fi
 } > "$makefile"
