@@ -224,12 +224,14 @@ weakness found while testing.
   so a proof must cover the user too. An eqy run of M028 on cj_regs did not get through its partition step in
   15 minutes.
 - `.ci/run` took 35 minutes of wall time (187 minutes of CPU time) on this 8-core machine from a clean clone
-  with an empty HOME, with another group-test build sharing the machine for its first half. That run still built
-  and ran the mutants' tests a second time and compiled the group test at -O0. No clean run with the mutants in
-  make test and the group test at -O1 has finished yet, because the shared machine ran at a load of about 30
-  and the group builds queue on one lock, so whether it now meets the ten-minute aim is not known. In the partial
-  runs lint took 3.5 minutes of CPU time, elab 7.6 (4.3 of them for cj_dfr and 3.2 for cj_router), the test
-  builds other than the group test about 30 and the 30 mutants 15 (8 s to 80 s each). The mutants' separate
-  baseline, which the combined make no longer runs, took 20 minutes, nearly all of it C++ builds, but ccache had
-  spared make test most of the same builds, so leaving it out saves only about 4 minutes. That leaves the group
-  test's 26 runs as the largest item, at roughly 100 minutes of CPU time at -O0 by difference from the earlier 187-minute total.
+  with an empty HOME, with another group-test build sharing the machine for its first half. That misses the
+  ten-minute aim. Two later clean runs, before and after the mutants moved into make test and the group test
+  moved to -O1, ran at a load of about 30 on the shared machine, and in both the group test's build was ended
+  from outside the run, so neither timed the group test. Without it, both took 118 minutes of CPU time by
+  `scripts/cpu_times.sh`. Before the change that was lint 3.5, elab 7.6 (4.3 for cj_dfr and 3.2 for cj_router),
+  test builds 30, test runs 7 and mutants 70, of which 20 were their separate baseline. After it the test builds
+  took 52 and the mutants 48, because ccache had already let make test reuse most of the baseline's builds, so
+  that change saves wall time and duplicate runs but no CPU time to speak of. Three router_level mutants (M008,
+  M013 and M016) took 36 minutes of CPU time in the first run, because most of their runs go on to the
+  testbench's 200,000-cycle watchdog at -O0. The group test's build and 26 runs make up the rest of the 187
+  minutes, so at -O0 they cost roughly 70 minutes, and they have not been timed at -O1.
