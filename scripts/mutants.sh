@@ -134,7 +134,7 @@ run_one() {
   else
     # A build error or a wall-clock time-out is never a kill. Only a failing run,
     # which includes the testbench's cycle watchdog, kills the mutant.
-    { time (cd "$copy" && scripts/run_tests.sh "$out/runs/$id" 1 "$seed" "$test" > "$out/$id.log" 2>&1) || true; } 2> "$out/times/$id"
+    { time (cd "$copy" && MUTANT_RUNS=1 scripts/run_tests.sh "$out/runs/$id" 1 "$seed" "$test" > "$out/$id.log" 2>&1) || true; } 2> "$out/times/$id"
     if grep -q '(build' "$out/$id.log"; then
       result="no-build"
     elif grep -q 'wall-clock timeout' "$out/$id.log"; then
@@ -213,6 +213,21 @@ plan() {
   } > "$makefile"
 }
 
+# True when a run of the test failed on the unchanged tree without being listed as an expected failure
+unlisted_failure() {
+  local test=$1 summary=$2 run entry known
+  while read -r run; do
+    run=${run#FAIL }
+    known=0
+    while read -r entry; do
+      case "$entry" in '' | \#*) continue ;; esac
+      [[ "$run" == "$entry"* ]] && known=1
+    done < dv/expected_fail.txt
+    [ "$known" -eq 1 ] || return 0
+  done < <(grep -E "^FAIL $test( |$)" "$summary")
+  return 1
+}
+
 # Results of every row. A mutant counts only if its test passed on the unchanged tree,
 # or a kill would mean nothing.
 report() {
@@ -221,7 +236,7 @@ report() {
   while IFS=$'\t' read -r test summary; do base[$test]=$summary; done < "$out/base.txt"
   while IFS=$'\t' read -r id test; do
     summary=${base[$test]:-}
-    if ! grep -Eq "^PASS $test( |$)" "$summary" 2> /dev/null || grep -Eq "^FAIL $test( |$)" "$summary"; then
+    if ! grep -Eq "^PASS $test( |$)" "$summary" 2> /dev/null || unlisted_failure "$test" "$summary"; then
       printf 'baseline-fail\t%s\t-\t%s\n' "$id" "$test"
     else
       cat "$out/results/$id" 2> /dev/null || printf 'no-run\t%s\t-\t%s\n' "$id" "$test"

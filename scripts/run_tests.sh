@@ -50,6 +50,18 @@ run_test() {
     return
   fi
 
+  # A mutant skips the runs that fail on the unchanged tree, and stops at its first kill
+  if [ -n "${MUTANT_RUNS:-}" ]; then
+    if listed "$name $line"; then
+      echo "SKIP $name $line (listed in dv/expected_fail.txt)" | tee "$work/result$index"
+      return
+    fi
+    if [ -f "$out/killed" ]; then
+      echo "SKIP $name $line (an earlier run failed)" | tee "$work/result$index"
+      return
+    fi
+  fi
+
   # shellcheck disable=SC2086
   { time timeout 1200 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1; } \
     2> "$work/time$index" || status=$?
@@ -58,8 +70,20 @@ run_test() {
   elif [ "$status" -eq 124 ]; then
     echo "FAIL $name $line (wall-clock timeout, see $log)"
   else
+    [ -n "${MUTANT_RUNS:-}" ] && touch "$out/killed"
     echo "FAIL $name $line (see $log)"
   fi | tee "$work/result$index"
+}
+
+# True when a run ("test plusargs") starts with a line of dv/expected_fail.txt
+listed() {
+  local entry
+  [ -f dv/expected_fail.txt ] || return 1
+  while read -r entry; do
+    case "$entry" in '' | \#*) continue ;; esac
+    [[ "$1" == "$entry"* ]] && return 0
+  done < dv/expected_fail.txt
+  return 1
 }
 
 test_dir() {
