@@ -390,7 +390,7 @@ weakness found while testing.
   M028 holds only at 32 ports, so the mutant would be visible in a configuration of cj_regs with fewer ports.
   The requirements name eqy or mcy for these proofs. We use SymbiYosys miters instead, because eqy proves each
   partition from any matched state, which a changed reset value fails, and on the 8-port switch allocator it
-  was still working through thousands of partitions after 10 minutes. `make formal` is not run by `.ci/run`.
+  was still working through thousands of partitions after 10 minutes. `.ci/run` runs `make formal`.
 - Three of the 30 mutants survive their tests and are listed in `dv/mutant_survivors.txt`, which keeps
   `make mutants` from failing on them. M014, M023 and M028 change a reset value or a bound that no reachable
   input reaches and are probably equivalent, but none has been proved so. M014 and M023 change a reset value
