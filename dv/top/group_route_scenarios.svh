@@ -372,18 +372,20 @@
     end
   endtask
 
+  // One burst of the light scenario's schedule
+  typedef struct {
+    int cycle;
+    int router;
+    int term;
+    int group;
+    int target_router;
+    int target_term;
+    bit write;
+  } light_burst_t;
+
   // Light UGAL-L traffic wakes fewer links with a high penalty. Both phases replay one schedule of
   // bursts, each with its master, target and direction fixed, so that they differ only in the penalty.
   task automatic run_light();
-    typedef struct {
-      int cycle;
-      int router;
-      int term;
-      int group;
-      int target_router;
-      int target_term;
-      bit write;
-    } light_burst_t;
     light_burst_t schedule[$];
     int wakes[2];
     set_mode(2);
