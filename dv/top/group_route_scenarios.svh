@@ -223,6 +223,7 @@
       master[r][t].bursts_left = 0;
     end
     foreach (memory[r, t]) memory[r][t].ready_percent = 100;
+    foreach (remote[j]) remote[j].credit_percent = 100;
   endfunction
 
   // Bursts not yet presented on AW or AR are dropped at the end of a window
