@@ -46,6 +46,16 @@ module cj_endpoint #(
   logic  netif_clk;
   logic  started_q;
 
+  // Unregistered events
+  logic  request_event;
+  logic  timeout_event;
+  logic  late_event;
+  logic  decerr_event;
+  logic  lifetime_drop_event;
+  logic  route_drop_event;
+  logic  rsp_route_drop_event;
+  logic  nonminimal_event;
+
   // Initiator side
   cj_ep_initiator #(
       .Cfg       (Cfg),
@@ -62,10 +72,10 @@ module cj_endpoint #(
       .req_ready_i    (request_ready),
       .resp_flit_i    (response_flit),
       .resp_ready_o   (response_ready),
-      .event_request_o(event_request_o),
-      .event_timeout_o(event_timeout_o),
-      .event_late_o   (event_late_o),
-      .event_decerr_o (event_decerr_o),
+      .event_request_o(request_event),
+      .event_timeout_o(timeout_event),
+      .event_late_o   (late_event),
+      .event_decerr_o (decerr_event),
       .drained_o      (initiator_drained),
       .started_i      (started_q)
   );
@@ -86,7 +96,7 @@ module cj_endpoint #(
       .rsp_ready_i(target_out_ready),
       .mst_req_o  (mst_req_o),
       .mst_resp_i (mst_resp_i),
-      .drop_o     (event_lifetime_drop_o),
+      .drop_o     (lifetime_drop_event),
       .idle_o     (target_idle),
       .active_o   (target_active)
   );
@@ -111,14 +121,51 @@ module cj_endpoint #(
       .tx_credit_i       (tx_credit_i),
       .rx_flit_i         (rx_flit_i),
       .rx_credit_o       (rx_credit_o),
-      .route_drop_o      (event_route_drop_o),
+      .route_drop_o      (route_drop_event),
       .idle_o            (netif_idle),
-      .rsp_route_drop_o  (event_rsp_route_drop_o),
+      .rsp_route_drop_o  (rsp_route_drop_event),
       .estimate_i        (estimate_i),
-      .nonminimal_o      (event_nonminimal_o)
+      .nonminimal_o      (nonminimal_event)
   );
 
   assign drained_o = initiator_drained && target_idle && netif_idle;
+
+  // Event output registers
+  // We register every event here because the decode and tracking-table paths behind DECERR,
+  // TIMEOUT and LATE leave no room for the counter enables in cj_regs_counters. The counters
+  // then count one cycle late. The flops load only on a change so the idle endpoint stays quiet.
+  localparam int unsigned NumEvents = 8;
+
+  logic [NumEvents-1:0] events;
+  logic [NumEvents-1:0] events_q;
+
+  assign events = {
+    nonminimal_event,
+    rsp_route_drop_event,
+    route_drop_event,
+    lifetime_drop_event,
+    decerr_event,
+    late_event,
+    timeout_event,
+    request_event
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else if (events != events_q) begin
+      events_q <= events;
+    end
+  end
+
+  assign event_request_o        = events_q[0];
+  assign event_timeout_o        = events_q[1];
+  assign event_late_o           = events_q[2];
+  assign event_decerr_o         = events_q[3];
+  assign event_lifetime_drop_o  = events_q[4];
+  assign event_route_drop_o     = events_q[5];
+  assign event_rsp_route_drop_o = events_q[6];
+  assign event_nonminimal_o     = events_q[7];
 
   // Section clock gates
   // As in the initiator, each enable is the section's work plus the valids that start new work.
