@@ -30,19 +30,12 @@ runs at the product size, but only part of its scenarios pass so far (see the kn
 
 | Unit | Modules | Tests |
 |---|---|---|
-| Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb | common_fifo, common_skid, common_arb, common_mem |
+| Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb, cj_epoch_count | common_fifo, common_skid, common_arb, common_mem |
 | Input port | cj_input_port, cj_input_receive, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
 | Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
 | Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, ep_route, router_level |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_check, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif, cj_ep_inject, cj_ep_eject | track_reorder, ep_target_netif, endpoint_level, endpoint_power |
-| Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb, cj_epoch_count | common_fifo, common_skid, common_arb, common_mem |
-| Input port | cj_input_port, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
-| Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
-| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
-| Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, ep_route, router_level |
-| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif, cj_ep_inject, cj_ep_eject | track_reorder, ep_target_netif, netif_age, endpoint_level, endpoint_power |
+| Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_check, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif, cj_ep_inject, cj_ep_eject | track_reorder, ep_target_netif, netif_age, endpoint_level, endpoint_power |
 | Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback, group_level |
 
 The specification is `doc/interface.rst`, the design is explained in `doc/microarchitecture.rst`, the review
@@ -54,18 +47,17 @@ the block through `sw/cj_dfr_regs.h`.
 The tools are Verilator 5.052, slang, Yosys with read_slang, GNU make and ccache. The test command is
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
-which `.ci/run` calls as `make -k -j$(nproc) lint test elab mutants`, after installing the distribution packages
+which `.ci/run` calls as `make -k -j$(nproc) lint test elab mutants formal`, after installing the distribution packages
 it needs. `make lint` runs `verilator --lint-only -Wall` and slang on every build listed in `rtl/builds.txt`,
 `make test` builds and runs every self-checking test under `dv/` from random initial state with assertions on,
 `make elab` elaborates the builds in Yosys and fails on latches other than the clock-gate latch, logic loops and
 bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv` against their tests.
 `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
 `make formal` proves with SymbiYosys that the mutants that pass their tests (M014, M023 and M028) cannot be
-told from the original design, as described in the test plan, section "Mutant equivalence proofs". It
-runs outside CI for now.
+told from the original design, as described in the test plan, section "Mutant equivalence proofs".
 
 A test is a folder under `dv/` with a `test.f` file list and a `run.args` file that holds the plusargs of one
 run per line (a test without `run.args` runs once with none). `make test TESTS="<folder> ..."` runs selected
@@ -97,8 +89,9 @@ On router_level, built by hand with the same setting, the runs were four to six 
 time instead of 1.65 s for the longest) and the cold build took 645 s of CPU time instead of about 450 s. The
 group test itself has not yet been timed at -O1.
 
-Each mutant is applied to a copy of the tree of its own, built and run with every line of `run.args`. Only a
-failing run kills it, and the testbench's cycle watchdog counts as a failing run. A build error or the 1,200 s
+Each mutant is applied to a copy of the tree of its own, built and run with the lines of `run.args` in order
+until one fails. Runs listed in `dv/expected_fail.txt` fail on the unchanged tree, so a mutant skips them, and
+the baseline of a test ignores them. Only a failing run kills a mutant, and the testbench's cycle watchdog counts as a failing run. A build error or the 1,200 s
 wall-clock limit of a run is reported as `no-build` or `timeout` and fails `make mutants`, as an unlisted
 survivor does. A mutant counts only if its test passed on the unchanged tree, and is reported as
 `baseline-fail` otherwise. When `test` and `mutants` are goals of one make, as in `.ci/run`, the mutants run
