@@ -89,8 +89,8 @@ On router_level, built by hand with the same setting, the runs were four to six 
 time instead of 1.65 s for the longest) and the cold build took 645 s of CPU time instead of about 450 s. The
 group test itself has not yet been timed at -O1.
 
-Each mutant is applied to a copy of the tree of its own, built and run with the lines of `run.args` in order
-until one fails. Runs listed in `dv/expected_fail.txt` fail on the unchanged tree, so a mutant skips them, and
+Each mutant is applied to a copy of the tree of its own, built and run with the lines of `run.args`. Once one of
+its runs has failed, the runs not yet started are skipped. Runs listed in `dv/expected_fail.txt` fail on the unchanged tree, so a mutant skips them, and
 the baseline of a test ignores them. Only a failing run kills a mutant, and the testbench's cycle watchdog counts as a failing run. A build error or the 1,200 s
 wall-clock limit of a run is reported as `no-build` or `timeout` and fails `make mutants`, as an unlisted
 survivor does. A mutant counts only if its test passed on the unchanged tree, and is reported as
