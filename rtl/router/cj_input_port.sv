@@ -251,8 +251,8 @@ module cj_input_port #(
       .rst_ni      (rst_ni),
       .epoch_i     (time_i[AgeWidth]),
       .advance_i   (time_i[AgeWidth-1:0] == '1),
-      .push_valid_i(keep && rx_head_q),
-      .push_queue_i(VcIndexWidth'(rx_vc_q)),
+      .push_valid_i(keep && rx_info.head),
+      .push_queue_i(VcIndexWidth'(rx_vc)),
       .pop_valid_i (sa_grant_i.valid && granted.info.head),
       .pop_queue_i (VcIndexWidth'(sa_grant_i.vc)),
       .stale_o     (stale_front)
