@@ -331,8 +331,9 @@ weakness found while testing.
   across the boundary. In the cj_vc_alloc run with the one-hot arbiters one rank register drove all 32 output
   arbiters through a single INVx1 (880 ps). The figures include such delays, which a flow with buffer repair
   would remove.
-- The endpoint's event outputs fail their unit budget (DECERR by 207 ps, TIMEOUT by 132 ps, LATE by 3 ps). In
-  cj_dfr they end at counter enables in cj_regs_counters, which have not been timed together with them.
+- The endpoint's event outputs now leave cj_endpoint from flops, so the counters in cj_regs_counters count
+  each event one cycle after it happens. The path from these flops to the counter enables has not been
+  timed, because cj_dfr has no timing figure yet.
 - The column drain through the link guard and the age add, and the progressive decision in the receive
   cycle, have not been timed across their units. Alone, the column drain leaves cj_xbar_output at 771 ps and
   route computation meets with +549 ps. The endpoint run found no failing path in the response head check or
