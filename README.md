@@ -143,7 +143,7 @@ say which paths are of that kind.
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Setup slack at the slow corner, cj_router of main, unbuffered mapping (3,734,460 cells, 708,756 µm²) | no negative slack at 2,604 ps | WNS -7,791 ps, TNS -930,784,960 ps, see the known issues | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` on main, timed again alone because the first OpenSTA run ran out of memory |
-| Setup slack at the slow corner, cj_endpoint (248,694 cells, 60,577 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -343 ps. The 3 failing endpoints are event outputs: DECERR from the AXI address (-207 ps), TIMEOUT (-132 ps) and LATE (-3 ps) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets. Before the event outputs were registered, WNS was -207 ps (DECERR, TIMEOUT and LATE) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, cj_vc_alloc alone (103,859 cells, 11,496 µm²) | no negative slack at 2,604 ps | worst register to register -201 ps (-587 ps before the one-hot acquire). WNS -1,188 ps, TNS -319,252 ps, led by offer registers to `va_grant_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_switch_alloc alone (143,669 cells, 14,977 µm²) | no negative slack at 2,604 ps | WNS -1,218 ps (-1,706 ps before the row key compare), TNS -1,808,584 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
