@@ -271,10 +271,12 @@ package group_pkg;
           end
         end
         s.pending.push_back(request);
+
+        // Reads outstanding to the same memory line, under either address
         foreach (reads[r]) begin
           if (reads[r].target != burst.target) continue;
           foreach (reads[r].lines[k]) begin
-            if (reads[r].lines[k].line != request.line) continue;
+            if (key_of(reads[r].target, reads[r].lines[k].line) != key_of(burst.target, request.line)) continue;
             for (int b = 0; b < 64; b++)
             if (request.mask[b]) add_value(reads[r].lines[k].allowed[b], request.data[b]);
           end
