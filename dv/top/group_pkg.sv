@@ -262,10 +262,14 @@ package group_pkg;
         group_line_state s;
         request = burst.lines[l];
         s = state(burst.target, request.line);
+
+        // A line of the issuing cluster can be written through terminal 15 and through its own node ID. The
+        // initiator orders writes of one ID only per address, so the two count as racing like different IDs.
         foreach (s.pending[p]) begin
           ep_line other;
           other = s.pending[p];
-          if (other.burst.master != burst.master || other.burst.ax.id != burst.ax.id) begin
+          if (other.burst.master != burst.master || other.burst.ax.id != burst.ax.id || other.line != request.line)
+          begin
             other.raced |= other.mask & request.mask;
             request.raced |= other.mask & request.mask;
           end
