@@ -159,7 +159,7 @@ Each line is a feature not built yet, a target not measured or missed, a failing
 weakness found while testing.
 
 - The four-node group test (group_level) builds one group of four product-size cj_dfr nodes and runs in
-  `make test`. Its local, loopback, hot, apb, enable, errors and reset scenarios pass, with the
+  `make test`. Its local, loopback, hot, apb, enable, errors, reset and interleave scenarios pass, with the
   reference model deciding every AXI response, so DR3 (group reset under traffic with 200-cycle cables and
   link flush, then an APB, AXI and link access in the first cycle after reset), DR7, DR8, the ENABLE race and
   the timeout, late-response, lifetime and route-drop counters are checked at the top. The runs listed in
@@ -176,13 +176,16 @@ weakness found while testing.
   and a one-cycle cable, against wake latency + 4 and + 5 at latencies 16, 40 and 100. The testbench counts
   from another reference point than router_level, and the two have not been reconciled with the requirement
   of wake latency + 6.
-- `group_level +scenario=interleave` reads wrong data (4 errors, for example ID 65 of master 4 reading 0x05
-  where only 0x21 is allowed) when the memories interleave the read data of different IDs. The same case
-  passes in endpoint_level and ep_target_netif, also in their harsher runs: 32 IDs with bursts of up to 64
-  beats, memory latencies up to 300 cycles and slow credits in endpoint_level, and in ep_target_netif all 64
-  target entries holding a parked first beat while response credits are held back. A reading of the target
-  side's parked-read path found no fault either, so the cause may lie in the group memory model or outside
-  the target side. It has not been found yet.
+- A cluster's own memory can be addressed through its node ID and through terminal 15 of its router. The
+  group memory model checks that no write reaches a memory line with an older write outstanding by the whole
+  48-bit address, so it does not see two writes to one line outstanding together when they came through the
+  two addresses. The specification holds a write at the target only behind an older write to "the same
+  line" and does not say whether the two addresses are one line there. This alias also made
+  `group_level +scenario=interleave` fail, the only scenario that mixes loopback and local traffic. The
+  group reference matched a new write to outstanding reads by the whole line address, so a read through
+  terminal 15 never took the data of a write through the node ID (ID 65 of master 4 read 0x05, written by ID
+  50 of master 3 while the read was outstanding, where only 0x21 was allowed). The reference now matches
+  them by memory line and lets writes of one ID through the two addresses race, and the run passes.
 - The group quiet check (`group_level +scenario=quiet`) cannot run in the hierarchical build. Its probes are
   bound inside the node, which Verilator compiles as a separate model, so they never reach the testbench's
   package and the check fails with "no probe is bound". router_level's quiet scenario, with the same probes,
@@ -209,12 +212,6 @@ weakness found while testing.
   latency + 7 at a latency of 4 and + 4 or + 5 at latencies 16, 40 and 100, are therefore 6, 3 and 4 cycles
   after the receive cycle. router_level's figure of wake latency + 3 counts cycles after the receive cycle, so
   the two agree at the longer latencies. The extra cycles at a latency of 4 have not been traced.
-- `group_level +scenario=interleave` reads wrong data (4 errors, for example ID 65 of master 4 reading 0x05
-  where only 0x21 is allowed) when the memories interleave the read data of different IDs. The same case
-  passes in endpoint_level and ep_target_netif. A reading of the group memory model found no break of AXI:
-  its IDs are unique among outstanding transactions, each read returns its two beats in order with RLAST on
-  the second, beats of different IDs interleave only between those beats, and a beat is held unchanged while
-  RREADY is low. The fault has not been traced to the target side yet.
 - The group quiet check (`group_level +scenario=quiet`) could not run in the hierarchical build, because its
   probes bind inside the node, which Verilator compiles as a separate model with its own copy of the probe
   package. `group_node` now takes the quiet window as an input and brings out its probe counts and the enable
