@@ -262,19 +262,25 @@ package group_pkg;
         group_line_state s;
         request = burst.lines[l];
         s = state(burst.target, request.line);
+
+        // A line of the issuing cluster can be written through terminal 15 and through its own node ID. The
+        // initiator orders writes of one ID only per address, so the two count as racing like different IDs.
         foreach (s.pending[p]) begin
           ep_line other;
           other = s.pending[p];
-          if (other.burst.master != burst.master || other.burst.ax.id != burst.ax.id) begin
+          if (other.burst.master != burst.master || other.burst.ax.id != burst.ax.id || other.line != request.line)
+          begin
             other.raced |= other.mask & request.mask;
             request.raced |= other.mask & request.mask;
           end
         end
         s.pending.push_back(request);
+
+        // Reads outstanding to the same memory line, under either address
         foreach (reads[r]) begin
           if (reads[r].target != burst.target) continue;
           foreach (reads[r].lines[k]) begin
-            if (reads[r].lines[k].line != request.line) continue;
+            if (key_of(reads[r].target, reads[r].lines[k].line) != key_of(burst.target, request.line)) continue;
             for (int b = 0; b < 64; b++)
             if (request.mask[b]) add_value(reads[r].lines[k].allowed[b], request.data[b]);
           end
