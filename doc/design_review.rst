@@ -54,8 +54,7 @@ covers it yet.
        is released, lands first, and the old write then overwrites it.
      - The head's age counts all waiting from issue. The target executes a request only while its age is
        below ``LIFETIME``, and software sets ``TIMEOUT`` above lifetime plus the worst path time.
-     - ep_target_netif (lifetime drop), group_level (overwrite scenario, which still fails on the WAKES counter
-       check, see the README known issues)
+     - ep_target_netif (lifetime drop), group_level (overwrite scenario)
    * - D6
      - high
      - Read burst X of ID 1 covers lines e1 and e2, burst Y of ID 2 covers f1, and responses come e1, f1, e2.
@@ -95,8 +94,8 @@ covers it yet.
        increments, idle timers stop in sleep, sleep time comes from a time base and stamps, and column-buffer
        gates sit behind a parent gate per output.
      - router_smoke (router gate enables low while asleep), router_level (quiet scenario), endpoint_power.
-       The group quiet scenario cannot bind its probes in the hierarchical build and fails, and the
-       idle-power run has not been made.
+       The group quiet scenario runs and fails on output-port gates that open for one or two cycles in its
+       window (see the README known issues), and the idle-power run has not been made.
    * - D11
      - high
      - A blocked class starves the other. With 13 request flits held in a 16-flit ejection buffer, read

@@ -194,10 +194,8 @@ tell which lines time out there, so it takes SLVERR or OKAY for each line. A tim
 but never after a later write of its ID to the same line, and the counters must show every timeout as a
 lifetime drop or a late response.
 
-The local, loopback, hot, apb, enable, errors, reset and interleave scenarios pass. The remote and overwrite
-scenarios fail only on the WAKES counters, and the quiet scenario's check through the ``group_node`` ports has
-not been run yet. These failures, and the reasons for them, are in the README known
-issues. Reset of one node alone is not written yet.
+Reset of one node alone is not written yet. Which scenarios fail today, and why, is listed in the README
+known issues.
 
 Because the nodes are a hierarchical block, they show an asynchronous reset assertion only from the next clock
 edge, so the quiet-output and link checks skip the first edge of each reset.
