@@ -87,7 +87,7 @@ scripts hand to the model's make. The group test sets `-MAKEFLAGS OPT_FAST=-O1`,
 model is compiled at -O1 and the rest stays at -O0, because its 26 runs cost far more CPU time than its build.
 On router_level, built by hand with the same setting, the runs were four to six times faster (0.30 s of CPU
 time instead of 1.65 s for the longest) and the cold build took 645 s of CPU time instead of about 450 s. In a
-full `.ci/run` the group test's build at -O1 took 34 minutes of CPU time and its longest run about 100 s.
+full `.ci/run` the group test's build at -O1 took 34 minutes of CPU time and its longest run 83 s.
 
 Each mutant is applied to a copy of the tree of its own, built and run with the lines of `run.args`. Once one of
 its runs has failed, the runs not yet started are skipped. Runs listed in `dv/expected_fail.txt` fail on the unchanged tree, so a mutant skips them, and
@@ -291,4 +291,4 @@ weakness found while testing.
   156 minutes of CPU time, against the ten-minute aim. By `scripts/cpu_times.sh` the test builds took 86 CPU
   minutes, the mutants 34, the test runs 25, elaboration 7 and lint 4, with `make formal` beside them. The
   group test's build is the critical path: it took 15 minutes of wall time and 34 of CPU time at -O1,
-  sharing the job slots with every other build, while its 26 runs took about 16 CPU minutes together.
+  sharing the job slots with every other build, while its 26 runs took 12 CPU minutes together.
