@@ -175,7 +175,9 @@ module cj_rf_1r1w #(
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_waddr_in_range :
+  default disable iff (!rst_ni);
+
+  a_waddr_in_range :
   assert property (we_i |-> 32'(waddr_i) < Depth);
   a_raddr_in_range :
   assert property (re_i |-> 32'(raddr_i) < Depth);
