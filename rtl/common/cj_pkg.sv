@@ -320,6 +320,16 @@ package cj_pkg;
     return vc >= VcWidth'(VcsPerClass);
   endfunction
 
+  // Age after waiting from stamp to now, saturated at the largest age
+  function automatic logic [AgeWidth-1:0] aged(logic [AgeWidth-1:0] age, logic [StampWidth-1:0] now,
+                                               logic [StampWidth-1:0] stamp);
+    logic [StampWidth-1:0] waited;
+    logic [  StampWidth:0] sum;
+    waited = now - stamp;
+    sum = (StampWidth + 1)'(age) + (StampWidth + 1)'(waited);
+    return sum[StampWidth:AgeWidth] != '0 ? '1 : sum[AgeWidth-1:0];
+  endfunction
+
   // Crossbar grant of one (row, output): input offset inside the row
   typedef struct packed {
     logic       valid;

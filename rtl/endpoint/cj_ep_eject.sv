@@ -42,15 +42,6 @@ module cj_ep_eject #(
     logic [2:0][SlotWidth-1:0] slot;
   } desc_t;
 
-  function automatic logic [AgeWidth-1:0] aged(logic [AgeWidth-1:0] age, logic [StampWidth-1:0] now,
-                                               logic [StampWidth-1:0] stamp);
-    logic [StampWidth-1:0] waited;
-    logic [  StampWidth:0] sum;
-    waited = now - stamp;
-    sum = (StampWidth + 1)'(age) + (StampWidth + 1)'(waited);
-    return sum[StampWidth:AgeWidth] != '0 ? '1 : sum[AgeWidth-1:0];
-  endfunction
-
   logic                                  rx_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the valid bit is kept in rx_valid_q
   flit_t                                 rx_flit_q;

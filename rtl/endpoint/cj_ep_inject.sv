@@ -38,15 +38,6 @@ module cj_ep_inject #(
     flit_t flit;
   } staged_t;
 
-  function automatic logic [AgeWidth-1:0] aged(logic [AgeWidth-1:0] age, logic [StampWidth-1:0] now,
-                                               logic [StampWidth-1:0] stamp);
-    logic [StampWidth-1:0] waited;
-    logic [  StampWidth:0] sum;
-    waited = now - stamp;
-    sum = (StampWidth + 1)'(age) + (StampWidth + 1)'(waited);
-    return sum[StampWidth:AgeWidth] != '0 ? '1 : sum[AgeWidth-1:0];
-  endfunction
-
   // Source route decisions, filled in per class below
   logic         [NumClasses-1:0]                route_fire;
   node_id_t     [NumClasses-1:0]                route_dst;

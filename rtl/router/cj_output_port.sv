@@ -29,16 +29,12 @@ module cj_output_port #(
 
   import cj_pkg::*;
 
-  localparam logic [AgeWidth-1:0] MaxAge = '1;
-
   logic                   tx_valid_q;
   flit_t                  tx_flit_q;
   flit_t                  out_flit;
   head_t                  head;
   logic                   take;
   logic                   send;
-  logic  [StampWidth-1:0] waited;
-  logic  [  StampWidth:0] age_sum;
   logic                   busy;
   logic                   timer_clear;
   logic                   armed_q;
@@ -59,11 +55,9 @@ module cj_output_port #(
   // Age on heads
   always_comb begin
     head     = head_t'(flit_i.data);
-    waited   = time_i - head.stamp;
-    age_sum  = (StampWidth + 1)'(head.age) + (StampWidth + 1)'(waited);
     out_flit = flit_i;
     if (flit_i.head) begin
-      head.age      = age_sum[StampWidth:AgeWidth] != '0 ? MaxAge : age_sum[AgeWidth-1:0];
+      head.age      = aged(head.age, time_i, head.stamp);
       head.stamp    = '0;
       out_flit.data = FlitWidth'(head);
     end
