@@ -57,5 +57,9 @@ endif
 formal:
 	@formal/run.sh $(BUILD)/formal
 
+.PHONY: gatecheck
+gatecheck:
+	@scripts/gatecheck.sh $(BUILD)/gatecheck
+
 clean:
 	rm -rf $(BUILD)
