@@ -302,6 +302,56 @@ and lowers it within ``WAKE_LATENCY`` of a wake) and counts sleep cycles, wakes 
 the end ``SLEEP_CYCLES`` and ``WAKES`` of every link port are read over APB and must lie between the
 monitor's counts before and after the read.
 
+Clock gating structure
+----------------------
+
+The quiet checks watch the enables of the clock-gate, SRAM and register-file wrappers, so a register outside
+every gate that loads in every cycle would pass them. ``make gatecheck`` looks for such registers in the
+netlist. Yosys elaborates cj_dfr at the product size with its hierarchy kept and with ``SYNTHESIS``
+undefined, so the RAM wrappers are read as their flop models. ``opt_clean`` then removes the registers whose
+value reaches no output, as synthesis would (the simulation-only checker registers of cj_dfr and
+cj_switch_alloc, for example), and ``opt_dff`` turns every multiplexer that feeds a flop's output back to its
+input into a load enable. A script follows the clock of every flop and memory port up through the instance
+ports until it reaches the output of a cj_clock_gate or the node's ``clk_i``, and it lists every flop on
+``clk_i`` with its load enable. The check fails on any flop bit on ``clk_i`` without a load enable that is not one
+of the structures the interface specification lets stay clocked (section "Idle power"). It also fails when
+a clock comes from logic, a constant or another input, when one of those structures is missing or has
+another width, and when the elaboration, an expected instance or a section of its report is missing.
+
+With the current RTL the check passes. Of 2,799 instances and 425 clock gates, 5,696,897 flop and memory
+bits are behind a gate. On ``clk_i`` there are the 52 bits of the listed structures (the 18-bit time base, the
+32-bit sleep-time base in cj_regs_counters below cj_regs and the 2-bit reset synchronizer) and the 12,803
+bits below, every one with a load enable. Only the time base and the reset synchronizer load in every cycle.
+
+================  =========  ======  ====================================================  ==========================
+Module            Instances  Bits    Registers                                             Load enable
+================  =========  ======  ====================================================  ==========================
+cj_dfr            1          1       ``internal_up_q``                                     ``!internal_up_q``
+cj_endpoint       8          72      ``events_q``, ``started_q``                           a change of the events,
+                                                                                           ``!started_q``
+cj_event_counter  144        4,506   counts and the add stage of the vector counters       ``add_valid``, an event
+cj_loopback       1          267     flit and credit stages                                the flit or credit valid
+cj_regs           1          2,978   configuration, access state, read data, PREADY,       APB access decode,
+                                     PSLVERR, write strobe, interrupt registers            ``pready_load``,
+                                                                                           ``write_ok_load``,
+                                                                                           ``irq_load``,
+                                                                                           ``int_status_load``
+cj_regs_counters  1          2,113   per-port sleep stamps and handshake copies, route     ``sleep_start``,
+                                     drop flag                                             ``sleep_end``, a change of
+                                                                                           the input
+cj_ugal           1          2,866   estimates, their broadcast stage, re-evaluation       ``estimate_load``,
+                                     table                                                 ``estimate_loaded_q``,
+                                                                                           ``table_load``
+================  =========  ======  ====================================================  ==========================
+
+The check reads structure only. It cannot tell whether a load enable stays low while the node is quiet. No
+test watches the enables in the table above, except those of PREADY, the write strobe and the interrupt
+registers of cj_regs, which the regs test watches in an idle window. A register that holds its
+value through logic other than a multiplexer (``q <= q | set``, say) is reported as loading every cycle. A
+clock gate whose enable is tied high at its instance counts as no gate, but an enable that is high in every
+cycle because of its logic is not found. The cell variants of the wrappers (``SYNTHESIS`` defined) are not
+read.
+
 Formal
 ------
 
