@@ -292,7 +292,9 @@ behind it.
 Inside a region the usual rules still hold. Pipeline and datapath registers load only with valid data,
 credit counters only on a draw or a credit, crossbar row and column registers only on a grant, and SRAM chip
 enables are low except on an access (an assertion in cj_input_port checks the bank enables). The only router
-register outside every gate is the 18-bit time base. Idle timers and sleep time are both differences against
+register outside every gate that loads in every cycle is the 18-bit time base. The estimates and the
+re-evaluation table of cj_ugal are outside the gates as well, but they load only when their inputs change.
+Idle timers and sleep time are both differences against
 a time base, so nothing counts cycles per port. The interface specification lists the structures of the node
 that stay clocked when it idles.
 
