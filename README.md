@@ -56,6 +56,9 @@ it needs. `make lint` runs `verilator --lint-only -Wall` and slang on every buil
 `make elab` elaborates the builds in Yosys and fails on latches other than the clock-gate latch, logic loops and
 bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv` against their tests.
 `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
+`make gatecheck`, also outside CI, elaborates cj_dfr in Yosys, follows the clock of every flop to a clock gate
+or to `clk_i`, and fails on a flop on `clk_i` without a load enable that is not one of the structures the
+specification lets stay clocked. The test plan describes it in section "Clock gating structure".
 `make formal` proves with SymbiYosys that the mutants that pass their tests (M014, M023 and M028) cannot be
 told from the original design, as described in the test plan, section "Mutant equivalence proofs".
 
@@ -153,6 +156,7 @@ say which paths are of that kind.
 | Setup slack, cj_route_compute alone (6,301 cells, 620 µm²) | no negative slack at 2,604 ps | met, worst slack +549 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, the other 3 proved equivalent (next row) | `make mutants` |
 | Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), 5.5 minutes with the three counterexample checks | `make formal` |
+| Flop bits outside every clock gate that load in every cycle | only the structures listed in the specification, section "Idle power" | 20 bits, the time base and the reset synchronizer, both listed. The listed sleep-time base (32 bits) and 12,803 more bits outside the gates have a load enable | `make gatecheck` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
 
 ## Known issues
@@ -257,10 +261,15 @@ weakness found while testing.
   formal proofs that the requirements ask for (credit conservation on one port with two VCs, the bellow's
   ordering, tag uniqueness with response reservation) are not set up. `make formal` holds only the mutant
   proofs.
-- The quiet checks watch only the enables of the clock-gate, SRAM and register-file wrappers. Registers
-  outside every gate in the router and at the top level were checked by reading the RTL, not by a test,
-  except PREADY, the interrupt registers and the write strobe of cj_regs, whose load enables the regs test
-  watches in an idle window.
+- The quiet checks watch only the enables of the clock-gate, SRAM and register-file wrappers. `make gatecheck`
+  finds no register outside every gate that loads in every cycle other than the time base and the reset
+  synchronizer, which the specification lists. But 12,803 flop bits outside the gates load on enables that no
+  test watches while the node is quiet. They are in cj_regs, cj_regs_counters, the event counters, cj_ugal
+  and the loopback, and they include the event and start flops of the endpoints and the internal link flag
+  of cj_dfr. The exceptions are PREADY, the interrupt registers and the write strobe of cj_regs, whose load
+  enables the regs test watches in an idle window.
+- `make gatecheck` is not part of `.ci/run`. It reads the flop models of the RAM wrappers and the latch model
+  of the clock gate, so the macro and cell variants are not checked.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
 - cj_regs has 615 lines, of which about 520 are logic without comments and assertions.
