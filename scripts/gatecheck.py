@@ -162,7 +162,6 @@ class Walker:
     def __init__(self, netlist):
         self.netlist = netlist
         self.instances = {(): netlist.top}
-        self.parents = {}
         self.context = {}
         self.collect((), netlist.top)
 
@@ -179,27 +178,25 @@ class Walker:
 
     # Global source of a clock port bit of an instance: root, a gate instance, or a fault
     def source(self, path, result):
-        while True:
-            if result[0] == "gate":
-                gate = path + result[1]
-                upstream = self.source(gate[:-1], self.netlist.resolve(
-                    self.instances[gate[:-1]],
-                    self.cell(gate)["connections"]["clk_i"][0]))
-                if upstream[0] == "bad":
-                    return upstream
-                return ("gate", gate)
-            if result[0] == "bad":
-                return ("bad", f"{'.'.join(path) or self.netlist.top}: {result[1]}")
-            _, port, index = result
-            if not path:
-                if port == TOP_CLOCK:
-                    return ("root",)
-                return ("bad", f"top input {port}[{index}] used as a clock")
-            key = (path, port, index)
-            if key not in self.context:
-                bit = self.cell(path)["connections"][port][index]
-                self.context[key] = self.source(path[:-1], self.netlist.resolve(self.instances[path[:-1]], bit))
-            return self.context[key]
+        if result[0] == "gate":
+            gate = path + result[1]
+            upstream = self.source(gate[:-1], self.netlist.resolve(
+                self.instances[gate[:-1]],
+                self.cell(gate)["connections"]["clk_i"][0]))
+            return upstream if upstream[0] == "bad" else ("gate", gate)
+        if result[0] == "bad":
+            return ("bad", f"{'.'.join(path) or self.netlist.top}: {result[1]}")
+
+        _, port, index = result
+        if not path:
+            if port == TOP_CLOCK:
+                return ("root",)
+            return ("bad", f"top input {port}[{index}] used as a clock")
+        key = (path, port, index)
+        if key not in self.context:
+            bit = self.cell(path)["connections"][port][index]
+            self.context[key] = self.source(path[:-1], self.netlist.resolve(self.instances[path[:-1]], bit))
+        return self.context[key]
 
     def cell(self, path):
         return self.netlist.modules[self.instances[path[:-1]]]["cells"][path[-1]]
