@@ -349,8 +349,14 @@ test watches the enables in the table above, except those of PREADY, the write s
 registers of cj_regs, which the regs test watches in an idle window. A register that holds its
 value through logic other than a multiplexer (``q <= q | set``, say) is reported as loading every cycle. A
 clock gate whose enable is tied high at its instance counts as no gate, but an enable that is high in every
-cycle because of its logic is not found. The cell variants of the wrappers (``SYNTHESIS`` defined) are not
-read.
+cycle because of its logic is not found. A register behind a gate counts as gated whatever its enable,
+because the quiet checks see that gate open. The cell variants of the wrappers (``SYNTHESIS`` defined) are
+not read.
+
+Two copies of the RTL with a deliberate fault each were run to show that the check can fail. An 8-bit
+counter added to cj_dfr that counts in every cycle failed it with 8 bits, and the flit stage of cj_loopback
+loading without its valid failed it with 262 bits. The three runs took 4.6 to 5.3 minutes of CPU time each
+beside other jobs, and 1.6 GB of memory. Most of the time goes to read_slang and ``opt_clean``.
 
 Formal
 ------
