@@ -18,7 +18,7 @@ elab_one() {
   # them are skipped because read_slang cannot synthesize concurrent SVA. Hierarchy
   # is kept so the clock-gate latch can be told apart by its module name.
   { time yosys -q -l "$log" -p "read_slang --best-effort-hierarchy --unroll-limit=100000 -U SYNTHESIS --ignore-assertions --ignore-timing -f $list --top $top; \
-      hierarchy -check -top $top; proc; \
+      hierarchy -check -top $top; proc; write_rtlil $out/$top.il; \
       select -assert-none t:\$*latch* cj_clock_gate*/* %d; \
       flatten; opt_clean; check -assert" > /dev/null 2>&1 || true; } 2> "$out/$top.time"
 
