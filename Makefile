@@ -57,9 +57,13 @@ endif
 formal:
 	@formal/run.sh $(BUILD)/formal
 
+# Asked for together with elab, the check waits for it and reads its cj_dfr netlist
 .PHONY: gatecheck
+ifneq ($(filter elab,$(MAKECMDGOALS)),)
+gatecheck: elab
+endif
 gatecheck:
-	@scripts/gatecheck.sh $(BUILD)/gatecheck
+	@scripts/gatecheck.sh $(BUILD)/gatecheck $(BUILD)/elab
 
 clean:
 	rm -rf $(BUILD)
