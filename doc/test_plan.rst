@@ -329,7 +329,7 @@ Module            Instances  Bits    Registers                                  
 cj_dfr            1          1       ``internal_up_q``                                     ``!internal_up_q``
 cj_endpoint       8          72      ``events_q``, ``started_q``                           a change of the events,
                                                                                            ``!started_q``
-cj_event_counter  144        4,506   counts and the add stage of the vector counters       ``add_valid``, an event
+cj_event_counter  140        4,506   counts and the add stage of the vector counters       ``add_valid``, an event
 cj_loopback       1          267     flit and credit stages                                the flit or credit valid
 cj_regs           1          2,978   configuration, access state, read data, PREADY,       APB access decode,
                                      PSLVERR, write strobe, interrupt registers            ``pready_load``,
@@ -350,13 +350,19 @@ registers of cj_regs, which the regs test watches in an idle window. A register 
 value through logic other than a multiplexer (``q <= q | set``, say) is reported as loading every cycle. A
 clock gate whose enable is tied high at its instance counts as no gate, but an enable that is high in every
 cycle because of its logic is not found. A register behind a gate counts as gated whatever its enable,
-because the quiet checks see that gate open. The cell variants of the wrappers (``SYNTHESIS`` defined) are
+because the quiet checks catch a gate that opens while the node is quiet. The cell variants of the wrappers (``SYNTHESIS`` defined) are
 not read.
 
 Two copies of the RTL with a deliberate fault each were run to show that the check can fail. An 8-bit
 counter added to cj_dfr that counts in every cycle failed it with 8 bits, and the flit stage of cj_loopback
-loading without its valid failed it with 262 bits. The three runs took 4.6 to 5.3 minutes of CPU time each
-beside other jobs, and 1.6 GB of memory. Most of the time goes to read_slang and ``opt_clean``.
+loading without its valid failed it with 262 bits.
+
+``make elab`` keeps each build's netlist as it stands after ``proc``. When that netlist of cj_dfr is newer than
+every RTL file, the check starts from it instead of reading the RTL again, and when both targets are asked
+for in one make, the check waits for ``make elab``. Both starts give the same report. Beside other jobs on
+this machine, a run that reads the RTL took 4.6 to 5.6 minutes of CPU time (five runs), most of it in
+read_slang and ``opt_clean``, and a run from the kept netlist took 1.8 minutes. Yosys needs up to 1.6 GB
+of memory and the script 2.9 GB.
 
 Formal
 ------

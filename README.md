@@ -58,7 +58,8 @@ bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv
 `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
 `make gatecheck`, also outside CI, elaborates cj_dfr in Yosys, follows the clock of every flop to a clock gate
 or to `clk_i`, and fails on a flop on `clk_i` without a load enable that is not one of the structures the
-specification lets stay clocked. The test plan describes it in section "Clock gating structure".
+specification lets stay clocked. It starts from the netlist that `make elab` keeps when that is up to date
+(1.8 CPU minutes instead of 4.6 to 5.6), as the test plan describes in section "Clock gating structure".
 `make formal` proves with SymbiYosys that the mutants that pass their tests (M014, M023 and M028) cannot be
 told from the original design, as described in the test plan, section "Mutant equivalence proofs".
 
