@@ -30,20 +30,8 @@ REQUIRED = {
     "cj_loopback": 1,
 }
 
-# Clock and enable ports of the coarse cells that proc and opt_dff leave
-FLOPS = {
-    "$dff": None,
-    "$dffe": "EN",
-    "$adff": None,
-    "$adffe": "EN",
-    "$sdff": None,
-    "$sdffe": "EN",
-    "$sdffce": "EN",
-    "$dffsr": None,
-    "$dffsre": "EN",
-    "$aldff": None,
-    "$aldffe": "EN",
-}
+# Coarse flop cells that proc and opt_dff leave, all with CLK and the enabled ones with EN
+FLOPS = {"$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$dffsr", "$dffsre", "$aldff", "$aldffe"}
 MEMORY_PORTS = {"$memwr_v2", "$memwr", "$memrd_v2", "$memrd"}
 LATCHES = {"$dlatch", "$adlatch", "$dlatchsr", "$sr"}
 HARMLESS = {"$meminit_v2", "$meminit", "$scopeinfo"}
@@ -211,10 +199,9 @@ def flops_of(netlist, module_name):
         kind = cell["type"]
         connections = cell["connections"]
         if kind in FLOPS:
-            enable = FLOPS[kind]
             label = None
-            if enable:
-                label = netlist.enable_name(module_name, connections[enable][0])
+            if "EN" in connections:
+                label = netlist.enable_name(module_name, connections["EN"][0])
                 if not int(cell["parameters"].get("EN_POLARITY", "1"), 2):
                     label = "!" + label
             registers = collections.Counter(netlist.bit_net(module_name, bit)[0] for bit in connections["Q"])
