@@ -22,8 +22,9 @@ build_config() {
 }
 
 # C++ at -O0 by default: the flattened 512-flit ports compile in about a minute instead of twenty.
-# The model headers are included as text rather than precompiled, because gcc writes a
-# different precompiled header every time and ccache would then miss on every file.
+# The slow half gets a define of its own so that its precompiled header has a different cache key
+# from the fast one. With equal keys the two compiles race, the cache keeps one header for both,
+# and the next build of the configuration then misses on every file of the other half.
 verilate_and_compile() {
   local dir=$1 list=$2 makeflags
   makeflags=$(sed -n 's/^-MAKEFLAGS[[:space:]]\+//p' "$list")
@@ -32,8 +33,7 @@ verilate_and_compile() {
       --output-split 4000 --output-split-cfuncs 4000 --output-groups 0 \
       -f "$list" --Mdir "$dir/obj" -o sim \
     && make -C "$dir/obj" -f Vtb.mk OBJCACHE="$(command -v ccache || true)" \
-      OPT_FAST="${CXX_OPT:--O0}" OPT_SLOW="${CXX_OPT:--O0}" \
-      VK_PCH_I_FAST='-include $(VM_PREFIX)__pch.h' VK_PCH_I_SLOW='-include $(VM_PREFIX)__pch.h' $makeflags
+      OPT_FAST="${CXX_OPT:--O0}" OPT_SLOW="${CXX_OPT:--O0} -DCJ_SLOW_HALF" $makeflags
 }
 
 # One line of run.args against its configuration's binary
@@ -62,15 +62,28 @@ run_test() {
     fi
   fi
 
+  # The run's process ID is kept while it runs, so that a mutant's first failing run can stop
+  # the others
   # shellcheck disable=SC2086
-  { time timeout 1200 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1; } \
-    2> "$work/time$index" || status=$?
+  {
+    time {
+      timeout 1200 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1 &
+      echo $! > "$work/pid$index"
+      wait $!
+    }
+  } 2> "$work/time$index" || status=$?
+  rm -f "$work/pid$index"
   if [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -Eq '%Error|%Fatal|Assertion failed' "$log"; then
     echo "PASS $name $line"
   elif [ "$status" -eq 124 ]; then
     echo "FAIL $name $line (wall-clock timeout, see $log)"
+  elif [ -n "${MUTANT_RUNS:-}" ] && [ "$status" -eq 143 ] && [ -f "$out/killed" ]; then
+    echo "SKIP $name $line (stopped, an earlier run failed)"
   else
-    [ -n "${MUTANT_RUNS:-}" ] && touch "$out/killed"
+    if [ -n "${MUTANT_RUNS:-}" ]; then
+      touch "$out/killed"
+      cat "$work"/pid* 2> /dev/null | xargs -r kill 2> /dev/null
+    fi
     echo "FAIL $name $line (see $log)"
   fi | tee "$work/result$index"
 }
