@@ -90,7 +90,7 @@ time instead of 1.65 s for the longest) and the cold build took 645 s of CPU tim
 full `.ci/run` the group test's build at -O1 took 34 minutes of CPU time and its longest run 83 s.
 
 Each mutant is applied to a copy of the tree of its own, built and run with the lines of `run.args`. Once one of
-its runs has failed, the runs not yet started are skipped. Runs listed in `dv/expected_fail.txt` fail on the unchanged tree, so a mutant skips them, and
+its runs has failed, the runs not yet started are skipped and the runs in progress are stopped. Runs listed in `dv/expected_fail.txt` fail on the unchanged tree, so a mutant skips them, and
 the baseline of a test ignores them. Only a failing run kills a mutant, and the testbench's cycle watchdog counts as a failing run. A build error or the 1,200 s
 wall-clock limit of a run is reported as `no-build` or `timeout` and fails `make mutants`, as an unlisted
 survivor does. A mutant counts only if its test passed on the unchanged tree, and is reported as
@@ -100,10 +100,16 @@ holds the unchanged objects, and make test's own results of that test are the ba
 or run twice, and make test prints the mutant results after its own. `make mutants` alone first runs each test
 on an unchanged copy of the tree, and so does a combined make for a mutant test that `TESTS` leaves out.
 
-The model headers are included as text instead of through gcc's precompiled header, because gcc writes a
-different precompiled header on every build and ccache would then miss on every file that uses it. On the
-crossbar test this made a mutant rebuild take 29 s of CPU time instead of 229 s, at the price of about 70%
-more CPU time for the first build of a configuration.
+Every split file includes the model headers through gcc's precompiled header. Without it each of the 144
+files of router_level parses about 0.9 MB of headers again, which took 2.4 s of CPU time per file and most of
+the build. Verilator's makefile compiles one precompiled header for the fast half of the model and one for the
+slow half, with the same command when both halves use the same optimisation. The two compiles then have one
+cache key, the cache keeps only one of the two headers, and the next build of that configuration misses on
+every file of the other half, because ccache hashes the header that a file was compiled with. The scripts
+therefore add a define of no other use (`CJ_SLOW_HALF`) to the slow half. Built this way on a machine shared
+with other jobs, router_level took 252 s of CPU time instead of 555 s, and the rebuild for mutant M008
+took 27 s with 142 of its 144 files from the cache. A mutant that changes the model's class layout (M013,
+for example) still rebuilds every file.
 
 Every build, run, lint and elaboration job writes its wall and CPU time beside its log, and
 `scripts/cpu_times.sh build` sums them per target and lists the largest items. When several checkouts share a
