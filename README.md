@@ -298,3 +298,8 @@ weakness found while testing.
   minutes, the mutants 34, the test runs 25, elaboration 7 and lint 4, with `make formal` beside them. The
   group test's build is the critical path: it took 15 minutes of wall time and 34 of CPU time at -O1,
   sharing the job slots with every other build, while its 26 runs took 12 CPU minutes together.
+- The group node is the largest single item left. Verilated by itself (`--top-module group_node` on the group
+  test's files, without the testbench) it gives 222 MB of C++ in 852 files, 70 MB of which is initialization
+  code, and the verilation takes about 190 s of CPU time in one process before any compile can start. With
+  module inlining turned off (`-fno-inline`) the same verilation gives 166 MB in 1,292 files. That variant
+  has not been built or run, so its effect on the group build and on the run times is not known.
