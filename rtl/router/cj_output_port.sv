@@ -44,8 +44,6 @@ module cj_output_port #(
   logic                   sleep_req_q;
   logic                   sleep_req_d;
   logic                   sleep_ack_q;
-  logic                   wake_event_q;
-  logic                   sleep_event_q;
 
   // Drain and send
   assign ready_o = !link_up_i || (!sleep_req_q && !sleep_ack_i);
@@ -117,25 +115,24 @@ module cj_output_port #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sleep_req_q   <= 1'b0;
-      sleep_ack_q   <= 1'b0;
-      wake_event_q  <= 1'b0;
-      sleep_event_q <= 1'b0;
+      sleep_req_q <= 1'b0;
+      sleep_ack_q <= 1'b0;
     end else begin
-      sleep_req_q   <= sleep_req_d;
-      sleep_ack_q   <= sleep_ack_i;
-      wake_event_q  <= sleep_req_q && !sleep_req_d && sleep_ack_i;
-      sleep_event_q <= sleep_ack_i && !sleep_ack_q && link_up_i;
+      sleep_req_q <= sleep_req_d;
+      sleep_ack_q <= sleep_ack_i;
     end
   end
 
+  // The events are decoded in the cycle of the change rather than registered, because a
+  // registered pulse needs one more clock edge to clear, which would open the gate in a
+  // cycle with no event once the link sleeps.
   assign sleep_req_o = sleep_req_q;
-  assign wake_event_o = wake_event_q;
-  assign sleep_event_o = sleep_event_q;
+  assign wake_event_o = sleep_req_q && !sleep_req_d && sleep_ack_i;
+  assign sleep_event_o = sleep_ack_i && !sleep_ack_q && link_up_i;
 
   // Clock enable, low once the port sleeps or waits with its timer armed
   assign active_o = send || tx_valid_q || (armed_q == timer_clear) || (sleep_req_d != sleep_req_q)
-      || (sleep_ack_i != sleep_ack_q) || wake_event_q || sleep_event_q;
+      || (sleep_ack_i != sleep_ack_q);
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -151,6 +148,10 @@ module cj_output_port #(
   assert property (!link_up_i |=> !tx_flit_o.valid);
   a_stamp_cleared :
   assert property (tx_flit_o.valid && tx_flit_o.head |-> tx_flit_o.data[HeadUsedWidth-1-:StampWidth] == '0);
+
+  // A port that sleeps with nothing to send keeps its gate closed
+  a_asleep_unclocked :
+  assert property (link_up_i && sleep_req_q && sleep_req_d && sleep_ack_i && sleep_ack_q |-> !active_o);
 `endif
 
 endmodule
