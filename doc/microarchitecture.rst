@@ -259,8 +259,10 @@ acknowledge are both low again. ``ready_o`` toward the crossbar is high only wit
 handshake signals low. While the link is down the port takes flits from the crossbar and discards them.
 
 The idle timer keeps the time base value at which the port went idle and compares the difference with
-``IDLE_TIME``, so it needs no clock while it waits. It clears once the request rises and stays clear until
-request and acknowledge are both low again, which stops it for the whole sleep.
+``IDLE_TIME``, so it needs no clock while it waits. It clears in the cycle the request rises and stays clear
+until request and acknowledge are both low again, which stops it for the whole sleep. The sleep and wake events
+of the port are decoded in the cycle of the change and not registered, because a registered pulse would need
+one more clock edge to clear.
 
 Clock gating
 ~~~~~~~~~~~~
@@ -279,7 +281,7 @@ allocator slice     32     input p has a candidate or a registered pick, or an o
 column group        32     one of the output's column buffers has a grant in flight or a flit to pop
 output port         32     a flit arrives from the crossbar or sits in the transmit register, a credit or draw
                            changes a count, the idle timer arms or clears, the sleep request or acknowledge
-                           changes, a sleep or wake event is reported, or the link guard has a count to settle
+                           changes, or the link guard has a count to settle
 status              1      a received-flit event, a link ready flag or the drained flag changes
 ==================  =====  ==================================================================================
 

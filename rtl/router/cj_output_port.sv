@@ -37,6 +37,7 @@ module cj_output_port #(
   logic                   send;
   logic                   busy;
   logic                   timer_clear;
+  logic                   armed_d;
   logic                   armed_q;
   logic  [StampWidth-1:0] idle_start_q;
   logic  [StampWidth-1:0] idle_elapsed;
@@ -89,16 +90,19 @@ module cj_output_port #(
   assign idle_elapsed = armed_q ? time_i - idle_start_q : '0;
   assign expired      = {1'b0, idle_elapsed} + 1'b1 >= (StampWidth + 1)'(idle_time_i);
 
+  // The timer disarms in the same cycle as the request rises, so raising it costs one clock edge
+  assign armed_d      = !timer_clear && !(sleep_req_d && !sleep_req_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q <= 1'b0;
-    end else if (armed_q == timer_clear) begin
-      armed_q <= !timer_clear;
+    end else if (armed_q != armed_d) begin
+      armed_q <= armed_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!armed_q && !timer_clear) begin
+    if (!armed_q && armed_d) begin
       idle_start_q <= time_i;
     end
   end
@@ -131,7 +135,7 @@ module cj_output_port #(
   assign sleep_event_o = sleep_ack_i && !sleep_ack_q && link_up_i;
 
   // Clock enable, low once the port sleeps or waits with its timer armed
-  assign active_o = send || tx_valid_q || (armed_q == timer_clear) || (sleep_req_d != sleep_req_q)
+  assign active_o = send || tx_valid_q || (armed_q != armed_d) || (sleep_req_d != sleep_req_q)
       || (sleep_ack_i != sleep_ack_q);
 
 `ifndef SYNTHESIS
