@@ -408,13 +408,14 @@ cycle to both bounds, so a re-evaluated head leaves in cycle 9 at zero load.
 Idle power
 ----------
 
-The node is quiet once traffic has stopped and every link port that is up has its sleep acknowledge high.
-From then until the next event, no clock-gate enable, SRAM chip enable or register-file enable of the router
-or of an endpoint is asserted, and no register loads except the ones in the table below. An event is a flit or
-credit on a link port, an AXI request on an initiator port, an APB access, or a change of ``link_up_i`` or
-``link_sleep_ack_i``. Traffic has stopped when every AXI transaction has completed, every credit has come home
-and no flit is buffered anywhere in the node. Terminal and loopback ports never sleep, and their idle outputs
-keep the sleep request high, which needs no clock.
+The node is quiet once traffic has stopped, every link port that is up has its sleep acknowledge high and
+every terminal and loopback output has its sleep request high. From the next cycle until the next event, no
+clock-gate enable, SRAM chip enable or register-file enable of the router or of an endpoint is asserted, and no
+register loads except the ones in the table below. An event is a flit or credit on a link port, an AXI request
+on an initiator port, an APB access, or a change of ``link_up_i`` or ``link_sleep_ack_i``. Traffic has stopped
+when every AXI transaction has completed, every credit has come home and no flit is buffered anywhere in the
+node. Terminal and loopback ports never sleep. Their outputs raise the sleep request ``IDLE_TIME`` cycles after
+their last flit like the link ports, which opens their gates once, and then keep it high, which needs no clock.
 
 =================================  ============  ===============================================================
 Structure                          Module        Reason it stays clocked
