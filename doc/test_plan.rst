@@ -75,9 +75,14 @@ group_level also runs a quiet scenario. After mixed traffic has stopped, every c
 port of the group sleeps, probes bound into every cj_clock_gate, cj_sram_sp and cj_rf_1r1w of the four nodes
 must see no enable high for 5,000 cycles. Each node is a Verilator hierarchical block with its own copy of the
 probe package, so ``group_node`` takes the window as an input and brings out its probe counts and the number of
-enable samples it saw high. The run also fails when a node has fewer probes than the gates and banks listed in
-the microarchitecture (425 clock gates, 80 SRAM banks), no register-file probe, or counts that differ from the
-other nodes. router_full is the same testbench at the product size, run by ``make test-product``.
+enable samples it saw high. The window opens in the cycle after the nodes are quiet as the interface
+specification defines it, which includes the sleep requests of the terminal and loopback outputs, so
+``group_node`` brings out the router's sleep requests too. An event on the pins of a node (a flit or credit on a
+link port, an AXI request, an APB access, or a change of link-up or sleep acknowledge) ends the window, and
+the enables sampled in the cycle of the event are not counted. A new window then opens once the nodes are quiet
+again, and the run fails if four windows in a row are cut short. It also fails when a node has fewer probes than
+the gates and banks listed in the microarchitecture (425 clock gates, 80 SRAM banks), no register-file probe, or
+counts that differ from the other nodes. router_full is the same testbench at the product size, run by ``make test-product``.
 
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model
 that returns responses in random order, late, with wrong incarnation or generation, or poisoned. An AXI

@@ -22,7 +22,8 @@ module group_node (
     output int                         quiet_gate_probes_o,
     output int                         quiet_sram_probes_o,
     output int                         quiet_file_probes_o,
-    output int                         quiet_enables_o
+    output int                         quiet_enables_o,
+    output logic                [31:0] quiet_sleep_req_o
 );
 
   cj_dfr u_dfr (
@@ -52,6 +53,9 @@ module group_node (
   assign quiet_sram_probes_o = group_quiet_pkg::sram_probes;
   assign quiet_file_probes_o = group_quiet_pkg::file_probes;
   assign quiet_enables_o     = group_quiet_pkg::enables_high;
+
+  // Terminal and loopback outputs never sleep, so the window waits for their requests inside the node
+  assign quiet_sleep_req_o = u_dfr.sleep_req;
 
   always @(negedge quiet_watch_i) group_quiet_pkg::list_loud();
 

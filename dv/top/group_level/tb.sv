@@ -40,6 +40,7 @@ module tb;
   int quiet_sram_probes[NumRouters];
   int quiet_file_probes[NumRouters];
   int quiet_enables[NumRouters];
+  logic [31:0] quiet_sleep_req[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
     group_node u_node (
@@ -64,7 +65,8 @@ module tb;
         .quiet_gate_probes_o(quiet_gate_probes[r]),
         .quiet_sram_probes_o(quiet_sram_probes[r]),
         .quiet_file_probes_o(quiet_file_probes[r]),
-        .quiet_enables_o    (quiet_enables[r])
+        .quiet_enables_o    (quiet_enables[r]),
+        .quiet_sleep_req_o  (quiet_sleep_req[r])
     );
   end
 
@@ -783,11 +785,39 @@ module tb;
     end
   endfunction
 
-  // Traffic, then every link asleep, then a window in which no enable may rise
+  // Events that end a quiet window, as the nodes sample them at this edge
+  bit quiet_event;
+  logic [30:8] event_ack[NumRouters];
+  logic [30:8] event_up[NumRouters];
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NumRouters; r++) begin
+      if (apb_req[r].psel) quiet_event = 1;
+      for (int t = 0; t < 8; t++) if (cl_req[r][t].aw_valid || cl_req[r][t].ar_valid || cl_req[r][t].w_valid) quiet_event = 1;
+      for (int p = 8; p <= 30; p++) if (rx_flit[r][p].valid || tx_credit[r][p].valid) quiet_event = 1;
+      if (sleep_ack[r] !== event_ack[r] || link_up[r] !== event_up[r]) quiet_event = 1;
+      event_ack[r] = sleep_ack[r];
+      event_up[r] = link_up[r];
+    end
+  end
+
+  // Traffic stopped, every link port asleep and every terminal and loopback output with its sleep request
+  // high, as sampled at this edge
+  function automatic bit node_quiet();
+    if (!links_idle()) return 0;
+    for (int r = 0; r < NumRouters; r++) begin
+      foreach (UsedPorts[i]) if (!sleep_ack[r][UsedPorts[i]]) return 0;
+      if (quiet_sleep_req[r][7:0] !== '1 || quiet_sleep_req[r][31] !== 1'b1) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Traffic, then the nodes quiet, then a window in which no enable may rise. An event ends the window, and
+  // a new one opens once the nodes are quiet again. Enables in the cycle of the event itself are allowed.
   task automatic run_quiet();
-    int window, loud;
+    int window, loud, cycles, openings;
     int start_count[NumRouters];
-    bit asleep;
+    int last_count[NumRouters];
     window = 5000;
     void'($value$plusargs("quiet_window=%d", window));
     check_quiet_probes();
@@ -795,26 +825,37 @@ module tb;
     wait_apb();
     set_masters('{1, 3, 0, 0, 1}, bursts);
     wait_traffic();
-    do begin
-      @(posedge clk);
-      asleep = links_idle();
-      for (int r = 0; r < NumRouters; r++) foreach (UsedPorts[i]) if (!sleep_ack[r][UsedPorts[i]]) asleep = 0;
-    end while (!asleep);
 
-    // The probes sample at the rising edges between these two falling edges
-    @(negedge clk);
-    for (int r = 0; r < NumRouters; r++) start_count[r] = quiet_enables[r];
-    quiet_watch = 1'b1;
-    repeat (window) @(negedge clk);
-    quiet_watch = 1'b0;
-    @(negedge clk);
+    openings = 0;
+    do begin
+      do @(posedge clk); while (!node_quiet());
+
+      // The probes sample at the rising edges between these falling edges
+      @(negedge clk);
+      for (int r = 0; r < NumRouters; r++) start_count[r] = quiet_enables[r];
+      last_count = start_count;
+      quiet_event = 0;
+      quiet_watch = 1'b1;
+      cycles = 0;
+      openings++;
+      while (cycles < window) begin
+        @(negedge clk);
+        if (quiet_event) break;
+        last_count = quiet_enables;
+        cycles++;
+      end
+      quiet_watch = 1'b0;
+      @(negedge clk);
+      if (cycles < window) $display("quiet: an event ended window %0d after %0d cycles", openings, cycles);
+    end while (cycles < window && openings < 4);
 
     loud = 0;
     for (int r = 0; r < NumRouters; r++) begin
-      $display("quiet: router %0d, %0d enable samples high in %0d cycles", r, quiet_enables[r] - start_count[r], window);
-      loud += quiet_enables[r] - start_count[r];
+      $display("quiet: router %0d, %0d enable samples high in %0d cycles", r, last_count[r] - start_count[r], cycles);
+      loud += last_count[r] - start_count[r];
     end
-    if (loud != 0) fail("enables rose with traffic stopped and links asleep");
+    if (cycles < window) fail($sformatf("no quiet window of %0d cycles without an event in %0d tries", window, openings));
+    else if (loud != 0) fail("enables rose with traffic stopped and links asleep");
     else pass_check();
   endtask
 
