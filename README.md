@@ -129,7 +129,7 @@ say which paths are of that kind.
 | Zero-load hop, receive pins to transmit pins | at most 10 cycles | 7 cycles after the receive cycle for all 15 hop types (8 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
 | Zero-load hop with a progressive re-evaluation | at most 10 cycles | 8 cycles after the receive cycle (9 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
 | Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
-| Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
+| Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 7, 11, 23, 33, 67 and 203 cycles at 4, 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 8 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
 | Accepted throughput, uniform random, minimal routing | at least 75% | 50.1% (missed) | `make test TESTS=group_level` (uniform +mode=0) |
 | Accepted throughput, uniform random, Valiant | at least 75% | 24.4% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
@@ -166,12 +166,20 @@ weakness found while testing.
   with the reference model deciding every AXI response and a routing checker on every link. 19 pass, among
   them remote, overwrite, interleave, progressive, lastcredit, cancel, wake and light. The 7 runs listed in
   `dv/expected_fail.txt` fail for the reasons below.
-- The quiet check (`+scenario=quiet`) now runs in the hierarchical build, with the probe counts and enable
-  samples of each node brought out through `group_node` ports, and it finds enables that rise in its
-  5,000-cycle window after traffic has stopped, every credit is home and every link sleeps. The output-port
-  gate of terminal port 1 of router 1 was open for 2 cycles and that of local port 8 of router 0 for 1 cycle.
-  Whether an event on a link (a sleep acknowledge change, say) legitimately opened them, or the gates open
-  without an event, has not been traced.
+- The quiet check (`+scenario=quiet`) stays in `dv/expected_fail.txt`, because the group test has not been
+  run since the two causes below were fixed (its build did not get the shared build lock in time). The causes
+  come from the RTL and router_smoke, not from a trace of the group run. The output gate of local port 8 of
+  router 0 was open for 1 cycle because the output port registered the rise of the last link's sleep
+  acknowledge as a sleep event, and clearing that pulse took one more clock edge with no event. The events are
+  now decoded in the cycle of the change, and the assertion `a_asleep_unclocked` in cj_output_port fails on
+  the old RTL in router_smoke. The output gate of terminal port 1 of router 1 was open for 2 cycles, most
+  likely because its idle timer raised the sleep request inside the window, which took exactly two edges (the
+  request, then the timer clearing). A terminal output that carried a flit less than `IDLE_TIME` cycles before
+  the last link fell asleep does that, and nothing in the old window rule waited for it, because terminal
+  outputs never sleep. A late credit from the endpoint would open the gate for one edge per credit instead,
+  and a flit for many more edges and other gates besides. The specification now counts a node
+  quiet only once its terminal and loopback outputs have raised their requests too, the test waits for them
+  and ends its window on any event, and raising the request takes one clock edge instead of two.
 - In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
   the group test leaves the first edge of each reset unchecked. `+scenario=local +bursts=20
   +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
@@ -190,8 +198,11 @@ weakness found while testing.
   they never see our sleep penalty.
 - The worst head that found its link asleep in the wake scenario left in cycle wake latency + 7 at a wake
   latency of 4 with a one-cycle cable, which is exactly the specification's bound. At latencies 16, 40 and 100
-  it left in cycle latency + 4 or + 5, and router_level measures latency + 3 after the receive cycle. The
-  extra cycles at the short latency have not been traced.
+  it left in cycle latency + 4 or + 5. The router's own wake path is not late at the short latency. router_level
+  at a wake latency of 4 measures 7 cycles after the receive cycle, which is the zero-load hop, and the sleep
+  request falls at the end of the receive-register cycle, as early as the pipeline allows. The 3 extra cycles
+  are most likely a wait behind another packet for the same output, which the zero-load bound does not cover,
+  but the group run has not been traced because its build did not get the shared build lock in time.
 
 ### Throughput and routing
 
