@@ -153,9 +153,10 @@ module cj_output_port #(
   a_stamp_cleared :
   assert property (tx_flit_o.valid && tx_flit_o.head |-> tx_flit_o.data[HeadUsedWidth-1-:StampWidth] == '0);
 
-  // A port that sleeps with nothing to send keeps its gate closed
+  // A port that holds its sleep request with nothing to send keeps its gate closed, whether the
+  // link sleeps or never acknowledges
   a_asleep_unclocked :
-  assert property (link_up_i && sleep_req_q && sleep_req_d && sleep_ack_i && sleep_ack_q |-> !active_o);
+  assert property (link_up_i && sleep_req_q && sleep_req_d && sleep_ack_i == sleep_ack_q |-> !active_o);
 `endif
 
 endmodule
