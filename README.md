@@ -171,15 +171,16 @@ weakness found while testing.
   come from the RTL and router_smoke, not from a trace of the group run. The output gate of local port 8 of
   router 0 was open for 1 cycle because the output port registered the rise of the last link's sleep
   acknowledge as a sleep event, and clearing that pulse took one more clock edge with no event. The events are
-  now decoded in the cycle of the change, and the assertion `a_asleep_unclocked` in cj_output_port fails on
-  the old RTL in router_smoke. The output gate of terminal port 1 of router 1 was open for 2 cycles, most
-  likely because its idle timer raised the sleep request inside the window, which took exactly two edges (the
-  request, then the timer clearing). A terminal output that carried a flit less than `IDLE_TIME` cycles before
-  the last link fell asleep does that, and nothing in the old window rule waited for it, because terminal
-  outputs never sleep. A late credit from the endpoint would open the gate for one edge per credit instead,
-  and a flit for many more edges and other gates besides. The specification now counts a node
-  quiet only once its terminal and loopback outputs have raised their requests too, the test waits for them
-  and ends its window on any event, and raising the request takes one clock edge instead of two.
+  now decoded in the cycle of the change. The output gate of terminal port 1 of router 1 was open for 2 cycles,
+  most likely because its idle timer raised the sleep request inside the window, which took exactly two edges
+  (the request, then the timer clearing). A terminal output that carried a flit less than `IDLE_TIME` cycles
+  before the last link fell asleep does that, and nothing in the old window rule waited for it, because
+  terminal outputs never sleep. A late credit from the endpoint would open the gate for one edge per credit
+  instead, and a flit for many more edges and other gates besides. The specification now counts a node quiet
+  only once its terminal and loopback outputs have raised their requests too, the test waits for them and ends
+  its window on any event, and raising the request takes one clock edge instead of two. The assertion
+  `a_asleep_unclocked` in cj_output_port (no gate edge while a port holds its request with nothing to do)
+  fails on the old RTL in router_smoke.
 - In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
   the group test leaves the first edge of each reset unchecked. `+scenario=local +bursts=20
   +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
