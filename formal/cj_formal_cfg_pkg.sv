@@ -1,4 +1,4 @@
-// Small configurations for the mutant equivalence proofs
+// Switch allocator configuration of the M014 proof
 package cj_formal_cfg_pkg;
   import cj_pkg::*;
 
@@ -19,26 +19,6 @@ package cj_formal_cfg_pkg;
       reorder_lines: 512,
       target_entries: 64,
       filter_buckets: 64,
-      macro_bits: 4096
-  };
-
-  // The tracking table size of the track_reorder test
-  localparam cfg_t TrackCfg = '{
-      num_ports: 32,
-      num_vcs: 6,
-      num_terminals: 8,
-      deep_first: 23,
-      deep_last: 30,
-      loop_port: 31,
-      shallow_depth: 64,
-      deep_depth: 512,
-      eject_depth: 40,
-      column_depth: 8,
-      subswitch: 4,
-      track_entries: 16,
-      reorder_lines: 16,
-      target_entries: 64,
-      filter_buckets: 8,
       macro_bits: 4096
   };
 

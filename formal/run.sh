@@ -32,8 +32,8 @@ prepare() {
   mkdir -p "$dir/gold" "$dir/gate"
   cp -r rtl "$dir/gold/"
   cp -r rtl "$dir/gate/"
-  cp formal/cj_formal_cfg_pkg.sv "$dir/gold/"
-  cp formal/cj_formal_cfg_pkg.sv "$dir/gate/"
+  cp formal/cj_formal_cfg_pkg.sv dv/common/cj_test_cfg_pkg.sv "$dir/gold/"
+  cp formal/cj_formal_cfg_pkg.sv dv/common/cj_test_cfg_pkg.sv "$dir/gate/"
   OLD="$old" NEW="$new" LINE="$line" perl -i -ne '
       if ($. == $ENV{LINE}) {
         my ($indent, $body) = /^(\s*)(.*?)\s*$/;

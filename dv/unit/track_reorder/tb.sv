@@ -4,24 +4,7 @@ module tb;
 
   import cj_pkg::*;
 
-  localparam cfg_t Cfg = '{
-      num_ports: 32,
-      num_vcs: 6,
-      num_terminals: 8,
-      deep_first: 23,
-      deep_last: 30,
-      loop_port: 31,
-      shallow_depth: 64,
-      deep_depth: 512,
-      eject_depth: 40,
-      column_depth: 8,
-      subswitch: 4,
-      track_entries: 16,
-      reorder_lines: 16,
-      target_entries: 64,
-      filter_buckets: 8,
-      macro_bits: 4096
-  };
+  localparam cfg_t Cfg = cj_test_cfg_pkg::TrackCfg;
   localparam int Entries = Cfg.track_entries;
   localparam int Timeout = 3000;
   localparam int Slack = 64;
