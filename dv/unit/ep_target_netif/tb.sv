@@ -1,6 +1,7 @@
 // Target side and network interface of one endpoint against router and memory models
 module tb;
   import cj_pkg::*;
+  import cj_test_cfg_pkg::group_local_port;
 
   localparam cfg_t Cfg = DefaultCfg;
   localparam int TermIndex = 2;
@@ -8,7 +9,7 @@ module tb;
   localparam int HereGroup = 2;
   localparam int HereRouter = 1;
   localparam int NumGroups = 9;
-  localparam int NumRouters = 4;
+  localparam int NumRouters = cj_test_cfg_pkg::GroupRouters;
   localparam int Lifetime = 3000;
   localparam int InjectDepth = 64;
   localparam int InjectCap = 43;
@@ -85,37 +86,8 @@ module tb;
 
   // Configuration and reference routing
 
-  function automatic int local_port(int from, int to);
-    return 8 + (to < from ? to : to - 1);
-  endfunction
-
   function automatic void build_cfg();
-    cfg = '0;
-    cfg.group_id = GroupWidth'(HereGroup);
-    cfg.router_id = RouterWidth'(HereRouter);
-    cfg.num_groups = (GroupWidth + 1)'(NumGroups);
-    cfg.num_routers = (RouterWidth + 1)'(NumRouters);
-    for (int p = 0; p < 8; p++) cfg.port[p].role = RoleTerminal;
-    for (int p = 8; p < 11; p++) begin
-      cfg.port[p].role = RoleLocal;
-    end
-    for (int a = 0; a < NumRouters; a++) begin
-      for (int b = 0; b < NumRouters; b++) begin
-        if (a != b) cfg.localport[a][b] = PortWidth'(local_port(a, b));
-      end
-    end
-    cfg.port[23].role = RoleGlobal;
-    cfg.port[24].role = RoleGlobal;
-    cfg.port[31].role = RoleLoopback;
-    for (int j = 0; j < NumGroups - 1; j++) begin
-      cfg.owner[j].router = RouterWidth'(j / 2);
-      cfg.owner[j].port   = PortWidth'(23 + j % 2);
-    end
-    cfg.class_cap_local = {CountWidth'(InjectCap), CountWidth'(InjectCap)};
-    cfg.class_cap_global = {CountWidth'(384), CountWidth'(384)};
-    cfg.lifetime = AgeWidth'(Lifetime);
-    cfg.incarnation = 8'h5a;
-    cfg.enable = 1'b1;
+    cfg = cj_test_cfg_pkg::group_router_cfg(HereGroup, HereRouter, NumGroups, InjectCap, Lifetime);
   endfunction
 
   // Output port of this router toward dst on a minimal route
@@ -126,13 +98,13 @@ module tb;
     int owner_port;
     if (int'(dst.group) == HereGroup) begin
       if (int'(dst.router) == HereRouter) return dst.term == LoopTerm ? 31 : int'(dst.term);
-      return local_port(HereRouter, int'(dst.router));
+      return group_local_port(HereRouter, int'(dst.router));
     end
     target_group = int'(dst.group);
     link = (target_group - HereGroup - 1 + NumGroups) % NumGroups;
     owner_router = link / 2;
     owner_port = 23 + link % 2;
-    return owner_router == HereRouter ? owner_port : local_port(HereRouter, owner_router);
+    return owner_router == HereRouter ? owner_port : group_local_port(HereRouter, owner_router);
   endfunction
 
   function automatic node_id_t random_node();

@@ -8,7 +8,6 @@ module tb;
   localparam int HereGroup = 2;
   localparam int HereRouter = 1;
   localparam int NumGroups = 9;
-  localparam int NumRouters = 4;
   localparam int InjectCap = 43;
   localparam int MaxAge = 65535;
   localparam int InjectSlack = 4;
@@ -124,28 +123,7 @@ module tb;
   endfunction
 
   function automatic void build_cfg();
-    cfg = '0;
-    cfg.group_id = GroupWidth'(HereGroup);
-    cfg.router_id = RouterWidth'(HereRouter);
-    cfg.num_groups = (GroupWidth + 1)'(NumGroups);
-    cfg.num_routers = (RouterWidth + 1)'(NumRouters);
-    for (int p = 0; p < 8; p++) cfg.port[p].role = RoleTerminal;
-    for (int p = 8; p < 11; p++) cfg.port[p].role = RoleLocal;
-    for (int a = 0; a < NumRouters; a++)
-    for (int b = 0; b < NumRouters; b++)
-    if (a != b) cfg.localport[a][b] = PortWidth'(8 + (b < a ? b : b - 1));
-    cfg.port[23].role = RoleGlobal;
-    cfg.port[24].role = RoleGlobal;
-    cfg.port[31].role = RoleLoopback;
-    for (int j = 0; j < NumGroups - 1; j++) begin
-      cfg.owner[j].router = RouterWidth'(j / 2);
-      cfg.owner[j].port   = PortWidth'(23 + j % 2);
-    end
-    cfg.class_cap_local = {CountWidth'(InjectCap), CountWidth'(InjectCap)};
-    cfg.class_cap_global = {CountWidth'(384), CountWidth'(384)};
-    cfg.lifetime = AgeWidth'(MaxAge);
-    cfg.incarnation = 8'h5a;
-    cfg.enable = 1'b1;
+    cfg = cj_test_cfg_pkg::group_router_cfg(HereGroup, HereRouter, NumGroups, InjectCap, MaxAge);
   endfunction
 
   function automatic logic [FlitWidth-1:0] random_data();
