@@ -197,8 +197,11 @@ lifetime drop or a late response.
 Reset of one node alone is not written yet. Which scenarios fail today, and why, is listed in the README
 known issues.
 
-Because the nodes are a hierarchical block, they show an asynchronous reset assertion only from the next clock
-edge, so the quiet-output and link checks skip the first edge of each reset.
+The quiet-output and link checks run from the first edge of every reset. Verilator has no X, so a node
+whose reset synchronizer started at 0 would see no edge on its synchronized reset when ``rst_ni`` first falls,
+and its flops would keep their random state until a clock edge. ``group_node`` starts the synchronizer at 1 to
+avoid this. The node assertions are off at time zero, before the reset is applied, because a node's clock
+input starts from a random value there. ``+assert_in_reset`` turns them on as ``rst_ni`` falls at time 1.
 
 Routing and link power in the group test
 ----------------------------------------

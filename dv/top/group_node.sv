@@ -45,6 +45,13 @@ module group_node (
       .link_ready_o    (link_ready_o)
   );
 
+  // Reset synchronizer at power-on
+  // We start the synchronizer at 1, as if rst_ni had been high before, so the first reset reaches every
+  // flop when rst_ni falls. From a random 0 the synchronized reset would get no falling edge in this
+  // two-state simulation, and the flops behind it would keep their random state until the first clock
+  // edge, where in silicon the low level clears them at once.
+  initial u_dfr.u_reset_sync.sync_q = '1;
+
   // The quiet probes bind inside this block, which keeps its own copy of group_quiet_pkg, so the window and
   // the totals pass through ports
   always_comb group_quiet_pkg::watching = quiet_watch_i;

@@ -27,8 +27,6 @@ package group_pkg;
   int own_group = 3;
   int group_count = NumGroups;
   longint now;
-  // Set by the testbench for the first edge of a reset, which the hierarchical build shows late
-  bit reset_settling;
   int error_count;
   int check_count;
 
@@ -633,7 +631,7 @@ package group_pkg;
 
         // Transmit side of end e
         if (tx_flit[e].valid && !up) begin
-          if (!reset_settling) fail($sformatf("%s: end %0d sent a flit while link down", name, e));
+          fail($sformatf("%s: end %0d sent a flit while link down", name, e));
         end else if (tx_flit[e].valid) begin
           if (sleep_req[e] || sleep_ack[e])
             fail($sformatf("%s: end %0d sent with sleep request %0b acknowledge %0b", name, e, sleep_req[e],
@@ -1122,7 +1120,7 @@ package group_pkg;
 
       // Flits from the global port
       if (tx_flit.valid && !up) begin
-        if (!reset_settling) fail($sformatf("remote group %0d: flit while link down", group));
+        fail($sformatf("remote group %0d: flit while link down", group));
       end else if (tx_flit.valid) begin
         int vc;
         vc = int'(tx_flit.vc);

@@ -78,7 +78,6 @@ module tb;
   longint enable_done[NumRouters];
   bit running;
   int cycles_out_of_reset;
-  int cycles_in_reset = 0;
 
   // Hop latency at transit routers
   longint rx_seen[longint];
@@ -179,17 +178,9 @@ module tb;
   always @(posedge clk) begin
     now = cycle;
     if (running) begin
-      // In the hierarchical build the nodes show an asynchronous reset assertion only from the
-      // next clock edge on, so the first edge of each reset is left unchecked
-      if (!rst_n) begin
-        cycles_out_of_reset = 0;
-        cycles_in_reset++;
-      end else begin
-        cycles_out_of_reset++;
-        cycles_in_reset = 0;
-      end
-      reset_settling = !rst_n && cycles_in_reset <= 1;
-      if ((!rst_n && !reset_settling) || (rst_n && cycles_out_of_reset <= 2)) check_quiet_outputs();
+      if (!rst_n) cycles_out_of_reset = 0;
+      else cycles_out_of_reset++;
+      if (!rst_n || cycles_out_of_reset <= 2) check_quiet_outputs();
       watch_hops();
       route_watch();
 
@@ -942,11 +933,14 @@ module tb;
   endtask
 
   initial begin
-    // Node assertions stay off until the first reset has reached every flop, because with random initial
-    // state some fire before that (see the known issues). +assert_in_reset keeps them on from time zero.
-    if (!$test$plusargs("assert_in_reset")) $assertoff;
+    // Node assertions are held off at time zero, before the reset is applied. Each node's clock input
+    // starts from its own random value in the hierarchical build, so a clock gate whose latch starts
+    // open can give an edge at time zero that checks random state out of reset. +assert_in_reset turns
+    // them on as rst_n falls, otherwise they stay off until the first reset has ended.
+    $assertoff;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
+    if ($test$plusargs("assert_in_reset")) $asserton;
     running = 0;
     quiet_watch = 1'b0;
     record_hops = 0;

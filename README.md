@@ -172,11 +172,18 @@ weakness found while testing.
   gate of terminal port 1 of router 1 was open for 2 cycles and that of local port 8 of router 0 for 1 cycle.
   Whether an event on a link (a sleep acknowledge change, say) legitimately opened them, or the gates open
   without an event, has not been traced.
-- In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
-  the group test leaves the first edge of each reset unchecked. `+scenario=local +bursts=20
-  +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
-  random state of that first edge. A small hierarchical test of the same kind showed the reset at once, so
-  the cause lies in something specific to the node and is not known.
+- Verilator has no X, so a flop with an asynchronous reset is cleared only by an edge on its reset net. When
+  cj_reset_sync starts at 0 from random initial state, the first fall of `rst_ni` gives the synchronized
+  reset no edge, and the flops behind it keep their random state until a clock edge reaches them, which for a
+  flop behind a clock gate that closes in reset can be after the reset has ended. A reset synchronizer
+  feeding a counter behind a cj_clock_gate shows this in flat and hierarchical builds alike, in about half of
+  the seeds, while a reset applied later always reaches the flops at once. `group_node` therefore starts the
+  synchronizer at 1, as if `rst_ni` had been high before, and the group test checks the outputs and links
+  from the first edge of every reset. A power-up with the synchronizer at 0 is not simulated. In silicon it
+  holds every flop in reset from the start.
+- In the hierarchical build each node's clock input starts at time zero from its own random value, so a
+  clock gate whose latch starts open can clock its flops once before the reset is applied. The group test
+  holds the node assertions off until `rst_n` falls at time 1, also with `+assert_in_reset`.
 - A cluster's own memory can be addressed through its node ID and through terminal 15 of its router. The
   group memory model checks that no write reaches a memory line with an older write outstanding by the whole
   48-bit address, so it does not see two writes to one line outstanding together when they came through the
