@@ -174,16 +174,15 @@ weakness found while testing.
   without an event, has not been traced.
 - Verilator has no X, so a flop with an asynchronous reset is cleared only by an edge on its reset net. When
   cj_reset_sync starts at 0 from random initial state, the first fall of `rst_ni` gives the synchronized
-  reset no edge, and the flops behind it keep their random state until a clock edge reaches them, which for a
-  flop behind a clock gate that closes in reset can be after the reset has ended. A reset synchronizer
-  feeding a counter behind a cj_clock_gate shows this in flat and hierarchical builds alike, in about half of
-  the seeds, while a reset applied later always reaches the flops at once. `group_node` therefore starts the
-  synchronizer at 1, as if `rst_ni` had been high before, and the group test checks the outputs and links
-  from the first edge of every reset. A power-up with the synchronizer at 0 is not simulated. In silicon it
-  holds every flop in reset from the start.
+  reset no edge, and the flops behind it keep their random state until a clock edge reaches them (for a flop
+  behind a clock gate that closes in reset, after the reset has ended). A reset synchronizer feeding a
+  counter behind a cj_clock_gate shows this in flat and hierarchical builds alike, in about half of the
+  seeds. `group_node` therefore starts the synchronizer at 1, as if `rst_ni` had been high before, and the
+  group test checks the outputs and links from the first edge of every reset. A power-up with the
+  synchronizer at 0, which in silicon holds every flop in reset from the start, is not simulated.
 - In the hierarchical build each node's clock input starts at time zero from its own random value, so a
   clock gate whose latch starts open can clock its flops once before the reset is applied. The group test
-  holds the node assertions off until `rst_n` falls at time 1, also with `+assert_in_reset`.
+  holds the node assertions off until `rst_ni` falls at time 1, also with `+assert_in_reset`.
 - A cluster's own memory can be addressed through its node ID and through terminal 15 of its router. The
   group memory model checks that no write reaches a memory line with an older write outstanding by the whole
   48-bit address, so it does not see two writes to one line outstanding together when they came through the
