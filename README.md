@@ -183,6 +183,8 @@ weakness found while testing.
 - In the hierarchical build each node's clock input starts at time zero from its own random value, so a
   clock gate whose latch starts open can clock its flops once before the reset is applied. The group test
   holds the node assertions off until `rst_ni` falls at time 1, also with `+assert_in_reset`.
+- `group_level +scenario=local +bursts=20 +assert_in_reset` is still listed in `dv/expected_fail.txt`,
+  because the group test has not yet been rebuilt and run with the two changes above.
 - A cluster's own memory can be addressed through its node ID and through terminal 15 of its router. The
   group memory model checks that no write reaches a memory line with an older write outstanding by the whole
   48-bit address, so it does not see two writes to one line outstanding together when they came through the
