@@ -197,6 +197,25 @@ weakness found while testing.
   +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
   random state of that first edge. A small hierarchical test of the same kind showed the reset at once, so
   the cause lies in something specific to the node and is not known.
+- The quiet check (`+scenario=quiet`) now runs in the hierarchical build, with the probe counts and enable
+  samples of each node brought out through `group_node` ports, and it finds enables that rise in its
+  5,000-cycle window after traffic has stopped, every credit is home and every link sleeps. The output-port
+  gate of terminal port 1 of router 1 was open for 2 cycles and that of local port 8 of router 0 for 1 cycle.
+  Whether an event on a link (a sleep acknowledge change, say) legitimately opened them, or the gates open
+  without an event, has not been traced.
+- Verilator has no X, so a flop with an asynchronous reset is cleared only by an edge on its reset net. When
+  cj_reset_sync starts at 0 from random initial state, the first fall of `rst_ni` gives the synchronized
+  reset no edge, and the flops behind it keep their random state until a clock edge reaches them (for a flop
+  behind a clock gate that closes in reset, after the reset has ended). A reset synchronizer feeding a
+  counter behind a cj_clock_gate shows this in flat and hierarchical builds alike, in about half of the
+  seeds. `group_node` therefore starts the synchronizer at 1, as if `rst_ni` had been high before, and the
+  group test checks the outputs and links from the first edge of every reset. A power-up with the
+  synchronizer at 0, which in silicon holds every flop in reset from the start, is not simulated.
+- In the hierarchical build each node's clock input starts at time zero from its own random value, so a
+  clock gate whose latch starts open can clock its flops once before the reset is applied. The group test
+  holds the node assertions off until `rst_ni` falls at time 1, also with `+assert_in_reset`.
+- `group_level +scenario=local +bursts=20 +assert_in_reset` is still listed in `dv/expected_fail.txt`,
+  because the group test has not yet been rebuilt and run with the two changes above.
 - A cluster's own memory can be addressed through its node ID and through terminal 15 of its router. The
   group memory model checks that no write reaches a memory line with an older write outstanding by the whole
   48-bit address, so it does not see two writes to one line outstanding together when they came through the
