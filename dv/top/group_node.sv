@@ -22,7 +22,8 @@ module group_node (
     output int                         quiet_gate_probes_o,
     output int                         quiet_sram_probes_o,
     output int                         quiet_file_probes_o,
-    output int                         quiet_enables_o
+    output int                         quiet_enables_o,
+    output int                         quiet_load_probes_o
 );
 
   cj_dfr u_dfr (
@@ -52,6 +53,7 @@ module group_node (
   assign quiet_sram_probes_o = group_quiet_pkg::sram_probes;
   assign quiet_file_probes_o = group_quiet_pkg::file_probes;
   assign quiet_enables_o     = group_quiet_pkg::enables_high;
+  assign quiet_load_probes_o = group_quiet_pkg::load_probes;
 
   always @(negedge quiet_watch_i) group_quiet_pkg::list_loud();
 

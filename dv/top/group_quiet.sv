@@ -9,6 +9,7 @@ package group_quiet_pkg;
   int gate_probes;
   int sram_probes;
   int file_probes;
+  int load_probes;
   int enables_high;
 
   function automatic void add_probe(string kind);
@@ -17,6 +18,7 @@ package group_quiet_pkg;
     case (kind)
       "clock gate": gate_probes++;
       "SRAM chip": sram_probes++;
+      "register load": load_probes++;
       default: file_probes++;
     endcase
   endfunction

@@ -12,6 +12,10 @@ module tb;
   localparam int QuietGates = 4 * 32 + 1 + 256 + 8 * 5;
   localparam int QuietSrams = 2 * 32 + 2 * 8;
 
+  // Load probes of the registers outside every gate: cj_dfr 1, eight endpoints 2 each, 140 event counters 2
+  // each, loopback 2, cj_regs 8, cj_regs_counters 1 and 4 for each of the 32 ports, cj_ugal 4
+  localparam int QuietLoads = 1 + 8 * 2 + 140 * 2 + 2 + 8 + 1 + 32 * 4 + 4;
+
   // Defined from time zero, so that no clock or reset edge reaches the nodes before the first reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -40,6 +44,7 @@ module tb;
   int quiet_sram_probes[NumRouters];
   int quiet_file_probes[NumRouters];
   int quiet_enables[NumRouters];
+  int quiet_load_probes[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
     group_node u_node (
@@ -64,7 +69,8 @@ module tb;
         .quiet_gate_probes_o(quiet_gate_probes[r]),
         .quiet_sram_probes_o(quiet_sram_probes[r]),
         .quiet_file_probes_o(quiet_file_probes[r]),
-        .quiet_enables_o    (quiet_enables[r])
+        .quiet_enables_o    (quiet_enables[r]),
+        .quiet_load_probes_o(quiet_load_probes[r])
     );
   end
 
@@ -783,6 +789,16 @@ module tb;
     end
   endfunction
 
+  // A bind that matches nothing leaves its registers unwatched, so the count must be exact
+  function automatic void check_load_probes();
+    for (int r = 0; r < NumRouters; r++) begin
+      $display("quiet: router %0d has %0d register load probes", r, quiet_load_probes[r]);
+      if (quiet_load_probes[r] != QuietLoads)
+        fail($sformatf("router %0d: %0d register load probes, expected %0d", r, quiet_load_probes[r], QuietLoads));
+      else pass_check();
+    end
+  endfunction
+
   // Traffic, then every link asleep, then a window in which no enable may rise
   task automatic run_quiet();
     int window, loud;
@@ -791,6 +807,7 @@ module tb;
     window = 5000;
     void'($value$plusargs("quiet_window=%d", window));
     check_quiet_probes();
+    check_load_probes();
     for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, 12'h024, 24, 0));
     wait_apb();
     set_masters('{1, 3, 0, 0, 1}, bursts);

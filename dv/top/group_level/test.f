@@ -10,5 +10,6 @@ dv/endpoint/ep_ref_pkg.sv
 dv/top/group_node.sv
 dv/top/group_pkg.sv
 dv/top/group_quiet.sv
+dv/top/group_loads.sv
 dv/top/group_route.sv
 dv/top/group_level/tb.sv
