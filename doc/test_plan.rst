@@ -79,6 +79,27 @@ enable samples it saw high. The run also fails when a node has fewer probes than
 the microarchitecture (425 clock gates, 80 SRAM banks), no register-file probe, or counts that differ from the
 other nodes. router_full is the same testbench at the product size, run by ``make test-product``.
 
+The same window covers the registers that sit outside every clock gate. Probes (``dv/top/group_loads.sv``) are
+bound to the load enable of each of them and must see it low for the whole window:
+
+================  =========================================================================================
+Module            Registers watched
+================  =========================================================================================
+cj_dfr            link-up start flag
+cj_endpoint       event flops and start flag
+cj_event_counter  count and the registered sum of a vector counter
+cj_loopback       flit and credit stages
+cj_regs           APB state and access registers, configuration, write strobe, PREADY, PSLVERR and PRDATA,
+                  interrupt status and irq
+cj_regs_counters  sleep-request and acknowledge copies, sleep offset and ``SLEEP_CYCLES`` stamp of each
+                  port, route-drop flag
+cj_ugal           estimates, their load flags, the broadcast copy and the progressive table
+================  =========================================================================================
+
+The time base, the sleep-time base and the reset synchronizer are left out, because the specification lets
+them load in an idle node. Each node must bring out exactly 440 load probes, so a bind that matches no
+instance fails the run.
+
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model
 that returns responses in random order, late, with wrong incarnation or generation, or poisoned. An AXI
 reference model decides every response.

@@ -257,10 +257,11 @@ weakness found while testing.
   formal proofs that the requirements ask for (credit conservation on one port with two VCs, the bellow's
   ordering, tag uniqueness with response reservation) are not set up. `make formal` holds only the mutant
   proofs.
-- The quiet checks watch only the enables of the clock-gate, SRAM and register-file wrappers. Registers
-  outside every gate in the router and at the top level were checked by reading the RTL, not by a test,
-  except PREADY, the interrupt registers and the write strobe of cj_regs, whose load enables the regs test
-  watches in an idle window.
+- Besides the clock-gate, SRAM and register-file enables, the group quiet check watches the load enables of
+  the registers outside every gate in cj_dfr, cj_endpoint, cj_event_counter, cj_loopback, cj_regs,
+  cj_regs_counters and cj_ugal. A register outside every gate in any other module would be watched by no
+  test. Only the group test watches these load enables in an idle window, apart from PREADY, the interrupt
+  registers and the write strobe of cj_regs, which the regs test also watches.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
 - cj_regs has 615 lines, of which about 520 are logic without comments and assertions.
