@@ -172,6 +172,10 @@ weakness found while testing.
   gate of terminal port 1 of router 1 was open for 2 cycles and that of local port 8 of router 0 for 1 cycle.
   Whether an event on a link (a sleep acknowledge change, say) legitimately opened them, or the gates open
   without an event, has not been traced.
+- The register load probes of the quiet check have not run in the group test yet, so it is not known which of
+  those enables rise in its window. The node with the probes passes a Verilator lint. In throwaway benches of
+  cj_regs_counters and of cj_regs alone, every probe bound (409 and 417), none rose in an idle window of 100
+  cycles, and the expected ones rose on a sleep acknowledge change, a flit and an APB write.
 - In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
   the group test leaves the first edge of each reset unchecked. `+scenario=local +bursts=20
   +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
