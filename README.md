@@ -216,6 +216,15 @@ weakness found while testing.
   holds the node assertions off until `rst_ni` falls at time 1, also with `+assert_in_reset`.
 - `group_level +scenario=local +bursts=20 +assert_in_reset` is still listed in `dv/expected_fail.txt`,
   because the group test has not yet been rebuilt and run with the two changes above.
+- The register load probes of the quiet check have not run in the group test yet, so it is not known which of
+  those enables rise in its window. The node with the probes passes a Verilator lint. In throwaway benches of
+  cj_regs_counters and of cj_regs alone, every probe bound (409 and 417), none rose in an idle window of 100
+  cycles, and the expected ones rose on a sleep acknowledge change, a flit and an APB write.
+- In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
+  the group test leaves the first edge of each reset unchecked. `+scenario=local +bursts=20
+  +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
+  random state of that first edge. A small hierarchical test of the same kind showed the reset at once, so
+  the cause lies in something specific to the node and is not known.
 - A cluster's own memory can be addressed through its node ID and through terminal 15 of its router. The
   group memory model checks that no write reaches a memory line with an older write outstanding by the whole
   48-bit address, so it does not see two writes to one line outstanding together when they came through the
@@ -308,6 +317,11 @@ weakness found while testing.
   enables the regs test watches in an idle window.
 - `make gatecheck` is not part of `.ci/run`. It reads the flop models of the RAM wrappers and the latch model
   of the clock gate, so the macro and cell variants are not checked.
+- Besides the clock-gate, SRAM and register-file enables, the group quiet check watches the load enables of
+  the registers outside every gate in cj_dfr, cj_endpoint, cj_event_counter, cj_loopback, cj_regs,
+  cj_regs_counters and cj_ugal. A register outside every gate in any other module would be watched by no
+  test. Only the group test watches these load enables in an idle window, apart from PREADY, the interrupt
+  registers and the write strobe of cj_regs, which the regs test also watches.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
 - cj_regs has 615 lines, of which about 520 are logic without comments and assertions.
