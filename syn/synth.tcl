@@ -19,6 +19,10 @@ hierarchy -check -top $top
 synth -top $top -noabc -extra-map $::env(SYN_KOGGE_STONE)
 opt -purge
 
+# Flops are named after the register bit they hold while their outputs still drive it, so timing
+# reports show them by name. Naming them after mapping picked the reset net for some.
+yosys rename -wire -suffix _reg {t:$_*DFF*}
+
 # Flops, then logic against the clock period in ps. With a driver and load given, abc buffers
 # and sizes after mapping, so a wide fanout is not timed behind one small gate.
 dfflibmap -liberty $::env(SYN_SEQ_LIB) {*}$dont_use
@@ -31,7 +35,6 @@ close $constr
 abc -constr $out/abc.constr {*}$liberty_args {*}$dont_use -D 2604
 splitnets
 opt_clean -purge
-# Flops are named after the registers they hold, so timing reports show them by name
 autoname t:*DFF*
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
