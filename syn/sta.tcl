@@ -26,13 +26,17 @@ puts $file "== tns"
 close $file
 report_tns -max -digits 0 >> $report
 set file [open $report a]
+puts $file "== counts"
+puts $file "endpoints [sta::endpoint_count]"
+puts $file "failing [sta::endpoint_violation_count max]"
 puts $file "== endpoints"
 close $file
 report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -format end -digits 0 >> $report
 set file [open $report a]
 puts $file "== paths"
 close $file
-report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -format full -digits 0 >> $report
+report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -format full -fields {fanout} \
+  -digits 0 >> $report
 set file [open $report a]
 puts $file "== end"
 close $file

@@ -1,12 +1,18 @@
 #!/usr/bin/env python3
 """Print worst and total negative slack and the worst paths of a make synth run."""
+import math
 import re
 import sys
 from collections import OrderedDict
 from pathlib import Path
 
-SECTIONS = ("unclocked", "wns", "tns", "endpoints", "paths", "end")
-SHOWN_GROUPS = 12
+SECTIONS = ("unclocked", "wns", "tns", "counts", "endpoints", "paths", "end")
+SHOWN_GROUPS = 15
+# A net with more loads than abc's buffer trees leave (about ten) that enters another module was
+# not buffered, because abc maps each module alone. We estimate such a net at one buffered
+# stage of this many ps per factor of ten in fanout.
+WIDE_FANOUT = 16
+BUFFERED_STAGE = 50
 
 
 def fail(message):
@@ -26,6 +32,22 @@ def sections_of(report):
         if name not in found:
             fail(f"section '{name}' missing from {report}")
     return found
+
+
+def count_value(lines, name):
+    for line in lines:
+        m = re.match(rf"^{name}\s+(\d+)\s*$", line.strip())
+        if m:
+            return int(m.group(1))
+    fail(f"no '{name}' figure in the counts section")
+
+
+def unit_of(pin):
+    """Instance path of the module holding a pin or flop, with indices starred."""
+    parts = pin.split("/")
+    if len(parts) > 1 and re.match(r"^[A-Z]+N?$", parts[-1]):
+        parts = parts[:-1]
+    return re.sub(r"\[\d+\]", "[*]", "/".join(parts[:-1])) or "(top)"
 
 
 def slack_value(lines, name):
@@ -66,6 +88,9 @@ def paths_of(lines):
         if current is None:
             continue
         current["lines"].append(line)
+        m = re.match(r"^(?:(\d+)\s+)?(-?\d+)\s+-?\d+\s+[v^]\s+(\S+)\s+\(", text)
+        if m and "slack" not in current:
+            current.setdefault("stages", []).append((int(m.group(1) or 0), int(m.group(2)), m.group(3)))
         m = re.match(r"^Endpoint: (\S+) \((.*)\)", text)
         if m:
             current["end"] = m.group(1)
@@ -75,9 +100,19 @@ def paths_of(lines):
             current["slack"] = float(m.group(1))
             current = None
     for path in paths:
-        if "end" not in path or "slack" not in path:
+        if "end" not in path or "slack" not in path or not path.get("stages"):
             fail(f"unparsed path from {path['start']}")
     return paths
+
+
+def fanout_excess(path):
+    """Delay above a buffered estimate on wide nets that leave the driving module."""
+    excess = 0
+    stages = path["stages"]
+    for (fanout, delay, pin), (_, _, load) in zip(stages, stages[1:]):
+        if fanout >= WIDE_FANOUT and unit_of(pin) != unit_of(load):
+            excess += max(0, delay - BUFFERED_STAGE * math.ceil(math.log10(fanout)))
+    return excess
 
 
 def main(out):
@@ -95,6 +130,8 @@ def main(out):
         fail(f"registers without a clock, first: {unclocked[0]}")
     wns = slack_value(found["wns"], "wns")
     tns = slack_value(found["tns"], "tns")
+    endpoints = count_value(found["counts"], "endpoints")
+    failing = count_value(found["counts"], "failing")
     paths = paths_of(found["paths"])
     if not paths:
         fail("no timed path in the paths section")
@@ -129,15 +166,29 @@ def main(out):
     print(f"cells (whole design, every instance counted): {cells}")
     print(f"area (cells and macros): {area:.0f} um2")
     print(f"WNS {wns:.0f} ps, TNS {tns:.0f} ps at 2604 ps, slow corner (worst slack {paths[0]['slack']:.0f} ps)")
-    print(f"{len(violations)} of the {len(paths)} worst endpoints reported fail")
+    print(f"{failing} of {endpoints} timing endpoints fail, {len(violations)} of the {len(paths)} worst are reported")
+
+    units = OrderedDict()
+    for path in violations:
+        units.setdefault(unit_of(path["end"]), []).append(path)
+    print("\nfailing endpoints reported, by the module instance they end in (worst slack, count)")
+    for unit, members in units.items():
+        print(f"  {members[0]['slack']:7.0f}  {unit}  ({len(members)})")
+
+    # Paths that would pass with their cross-module fanout buffered are counted apart
+    fanout_only = [path for path in violations if path["slack"] + fanout_excess(path) >= 0]
+    print(f"\n{len(fanout_only)} of the {len(violations)} failing paths reported fail only by unbuffered fanout "
+          f"into other modules (more than {WIDE_FANOUT} loads, estimated at {BUFFERED_STAGE} ps per factor of ten)")
 
     groups = OrderedDict()
     for path in paths:
         key = (shape(path["start"], path["start_kind"]), shape(path["end"], path["end_kind"]))
         groups.setdefault(key, []).append(path)
-    print(f"\nworst paths by kind (start -> end, worst slack, endpoints among the {len(paths)} reported)")
+    print(f"\nworst paths by kind (start -> end, worst slack, slack with cross-module fanout buffered, "
+          f"endpoints among the {len(paths)} reported)")
     for (start, end), members in list(groups.items())[:SHOWN_GROUPS]:
-        print(f"  {members[0]['slack']:7.0f}  {start} -> {end}  ({len(members)})")
+        worst = members[0]
+        print(f"  {worst['slack']:7.0f} {worst['slack'] + fanout_excess(worst):7.0f}  {start} -> {end}  ({len(members)})")
 
     print("\nworst path")
     print("\n".join(paths[0]["lines"]))
