@@ -25,18 +25,48 @@ set file [open $report a]
 puts $file "== tns"
 close $file
 report_tns -max -digits 0 >> $report
+
+# Endpoints of one register or port bus form a kind. We list the worst slack and the failing
+# count of every kind and the worst path of the worst kinds, so that one wide failing bus does
+# not fill the report on its own.
+set worst [dict create]
+set failing [dict create]
+set total 0
+foreach pin [sta::endpoints] {
+  set slack [sta::endpoint_slack $pin core_clock max]
+  if {$slack > 1e20} {
+    continue
+  }
+  incr total
+  regsub {/[^/\[\]]+$} [get_full_name $pin] {} kind
+  regsub {_[A-Za-z0-9]+x[0-9]+(p[0-9]+)?_ASAP7.*$} $kind {} kind
+  regsub -all {\[[0-9]+\]} $kind {[*]} kind
+  if {![dict exists $worst $kind] || $slack < [lindex [dict get $worst $kind] 0]} {
+    dict set worst $kind [list $slack $pin]
+  }
+  dict incr failing $kind [expr {$slack < 0}]
+}
+set kinds [lsort -real -index 1 [lmap {kind entry} $worst {list $kind [lindex $entry 0]}]]
+
 set file [open $report a]
 puts $file "== counts"
-puts $file "endpoints [sta::endpoint_count]"
+puts $file "endpoints $total"
 puts $file "failing [sta::endpoint_violation_count max]"
-puts $file "== endpoints"
-close $file
-report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -format end -digits 0 >> $report
-set file [open $report a]
+puts $file "== kinds"
+foreach item $kinds {
+  lassign $item kind slack
+  puts $file [format "%.0f %d %s" $slack [dict get $failing $kind] $kind]
+}
 puts $file "== paths"
 close $file
-report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -format full -fields {fanout} \
-  -digits 0 >> $report
+foreach item [lrange $kinds 0 59] {
+  set kind [lindex $item 0]
+  set file [open $report a]
+  puts $file "kind $kind"
+  close $file
+  report_checks -path_delay max -to [lindex [dict get $worst $kind] 1] -format full -fields {fanout} \
+    -digits 0 >> $report
+}
 set file [open $report a]
 puts $file "== end"
 close $file

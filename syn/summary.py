@@ -6,7 +6,7 @@ import sys
 from collections import OrderedDict
 from pathlib import Path
 
-SECTIONS = ("unclocked", "wns", "tns", "counts", "endpoints", "paths", "end")
+SECTIONS = ("unclocked", "wns", "tns", "counts", "kinds", "paths", "end")
 SHOWN_GROUPS = 15
 # A net with more loads than abc's buffer trees leave (about ten) that enters another module was
 # not buffered, because abc maps each module alone. We estimate such a net at one buffered
@@ -42,12 +42,23 @@ def count_value(lines, name):
     fail(f"no '{name}' figure in the counts section")
 
 
-def unit_of(pin):
-    """Instance path of the module holding a pin or flop, with indices starred."""
-    parts = pin.split("/")
-    if len(parts) > 1 and re.match(r"^[A-Z]+N?$", parts[-1]):
-        parts = parts[:-1]
-    return re.sub(r"\[\d+\]", "[*]", "/".join(parts[:-1])) or "(top)"
+def unit_of(name, pin=True):
+    """Module instance holding a cell pin, or a flop or endpoint kind, with indices starred."""
+    if pin and "/" in name:
+        name = re.sub(r"/[^/\[\]]+$", "", name)
+    return re.sub(r"\[\d+\]", "[*]", "/".join(name.split("/")[:-1])) or "(top)"
+
+
+def kinds_of(lines):
+    kinds = {}
+    for line in lines:
+        m = re.match(r"^(-?\d+) (\d+) (\S+)$", line.strip())
+        if not m:
+            fail(f"unparsed kind line: {line.strip()}")
+        kinds[m.group(3)] = (int(m.group(1)), int(m.group(2)))
+    if not kinds:
+        fail("no endpoint in the kinds section")
+    return kinds
 
 
 def slack_value(lines, name):
@@ -78,12 +89,20 @@ def joined(lines):
 def paths_of(lines):
     paths = []
     current = None
+    kind = None
     for line in joined(lines):
         text = line.strip()
+        m = re.match(r"^kind (\S+)$", text)
+        if m:
+            kind = m.group(1)
+            continue
         m = re.match(r"^Startpoint: (\S+) \((.*)\)", text)
         if m:
-            current = {"start": m.group(1), "start_kind": m.group(2), "lines": [line]}
+            if kind is None:
+                fail(f"path from {m.group(1)} without its endpoint kind")
+            current = {"kind": kind, "start": m.group(1), "start_kind": m.group(2), "lines": [line]}
             paths.append(current)
+            kind = None
             continue
         if current is None:
             continue
@@ -99,6 +118,8 @@ def paths_of(lines):
         if m:
             current["slack"] = float(m.group(1))
             current = None
+    if kind is not None:
+        fail(f"no path reported to {kind}")
     for path in paths:
         if "end" not in path or "slack" not in path or not path.get("stages"):
             fail(f"unparsed path from {path['start']}")
@@ -132,10 +153,12 @@ def main(out):
     tns = slack_value(found["tns"], "tns")
     endpoints = count_value(found["counts"], "endpoints")
     failing = count_value(found["counts"], "failing")
+    kinds = kinds_of(found["kinds"])
+    if sum(count for _, count in kinds.values()) != failing:
+        fail("the failing counts of the endpoint kinds do not add up to OpenSTA's count")
     paths = paths_of(found["paths"])
     if not paths:
         fail("no timed path in the paths section")
-
     # A hierarchical design ends with the totals of the whole hierarchy
     text = stat.read_text()
     if "=== design hierarchy ===" in text:
@@ -162,33 +185,34 @@ def main(out):
         if line.startswith("Error") or re.search(r"not found|unknown|unlinked|undefined", line, re.I):
             fail(f"OpenSTA reported: {line.strip()}")
 
-    violations = [path for path in paths if path["slack"] < 0]
     print(f"cells (whole design, every instance counted): {cells}")
     print(f"area (cells and macros): {area:.0f} um2")
-    print(f"WNS {wns:.0f} ps, TNS {tns:.0f} ps at 2604 ps, slow corner (worst slack {paths[0]['slack']:.0f} ps)")
-    print(f"{failing} of {endpoints} timing endpoints fail, {len(violations)} of the {len(paths)} worst are reported")
+    print(f"WNS {wns:.0f} ps, TNS {tns:.0f} ps at 2604 ps, slow corner")
+    failing_kinds = {kind: value for kind, value in kinds.items() if value[1] > 0}
+    print(f"{failing} of {endpoints} timing endpoints fail, in {len(failing_kinds)} of {len(kinds)} register and "
+          "port kinds (a kind is one register or bus, every bit and instance index counted together)")
 
-    units = OrderedDict()
-    for path in violations:
-        units.setdefault(unit_of(path["end"]), []).append(path)
-    print("\nfailing endpoints reported, by the module instance they end in (worst slack, count)")
-    for unit, members in units.items():
-        print(f"  {members[0]['slack']:7.0f}  {unit}  ({len(members)})")
+    units = {}
+    for kind, (slack, count) in failing_kinds.items():
+        worst, total = units.get(unit_of(kind, pin=False), (slack, 0))
+        units[unit_of(kind, pin=False)] = (min(worst, slack), total + count)
+    print("\nfailing endpoints by the module instance they end in (worst slack, failing endpoints)")
+    for unit, (slack, count) in sorted(units.items(), key=lambda item: item[1][0]):
+        print(f"  {slack:7.0f}  {unit}  ({count})")
 
-    # Paths that would pass with their cross-module fanout buffered are counted apart
-    fanout_only = [path for path in violations if path["slack"] + fanout_excess(path) >= 0]
-    print(f"\n{len(fanout_only)} of the {len(violations)} failing paths reported fail only by unbuffered fanout "
-          f"into other modules (more than {WIDE_FANOUT} loads, estimated at {BUFFERED_STAGE} ps per factor of ten)")
+    # A failing kind whose worst path would pass with its cross-module fanout buffered is counted apart
+    failing_paths = [path for path in paths if path["slack"] < 0]
+    fanout_only = [path for path in failing_paths if path["slack"] + fanout_excess(path) >= 0]
+    print(f"\n{len(fanout_only)} of the {len(failing_paths)} failing kinds reported "
+          f"({sum(kinds[path['kind']][1] for path in fanout_only)} endpoints) fail only by unbuffered fanout into "
+          f"other modules (more than {WIDE_FANOUT} loads, estimated at {BUFFERED_STAGE} ps per factor of ten)")
 
-    groups = OrderedDict()
-    for path in paths:
-        key = (shape(path["start"], path["start_kind"]), shape(path["end"], path["end_kind"]))
-        groups.setdefault(key, []).append(path)
-    print(f"\nworst paths by kind (start -> end, worst slack, slack with cross-module fanout buffered, "
-          f"endpoints among the {len(paths)} reported)")
-    for (start, end), members in list(groups.items())[:SHOWN_GROUPS]:
-        worst = members[0]
-        print(f"  {worst['slack']:7.0f} {worst['slack'] + fanout_excess(worst):7.0f}  {start} -> {end}  ({len(members)})")
+    print(f"\nworst path of the {SHOWN_GROUPS} worst kinds (slack, slack with cross-module fanout buffered, "
+          "start -> end kind, failing endpoints of the kind)")
+    for path in paths[:SHOWN_GROUPS]:
+        start = shape(path["start"], path["start_kind"])
+        print(f"  {path['slack']:7.0f} {path['slack'] + fanout_excess(path):7.0f}  {start} -> {path['kind']}  "
+              f"({kinds[path['kind']][1]})")
 
     print("\nworst path")
     print("\n".join(paths[0]["lines"]))
