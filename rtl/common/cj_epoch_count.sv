@@ -27,8 +27,15 @@ module cj_epoch_count #(
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     logic                                  push;
     logic                                  pop;
-    logic                                  older;
     logic                                  load;
+    logic                                  previous_left;
+    logic                                  stale_pop;
+    logic                                  previous_pop;
+    logic                                  current_pop;
+    logic [CountWidth-1:0]                 stale_kept;
+    logic [CountWidth-1:0]                 current_kept;
+    logic [CountWidth-1:0]                 current;
+    logic [CountWidth-1:0]                 previous;
     logic [           1:0][CountWidth-1:0] count;
     logic [CountWidth-1:0]                 stale;
 
@@ -36,27 +43,22 @@ module cj_epoch_count #(
     assign pop = pop_valid_i && pop_queue_i == QueueWidth'(q);
     assign stale_o[q] = stale_q[q] != '0;
 
-    // Heads that are not stale come from this epoch or the one before, older ones first
-    assign older = count_q[q][!epoch_i] != '0 ? !epoch_i : epoch_i;
+    // Heads that are not stale come from this epoch or the one before, older ones first. The pop
+    // arrives late from the switch allocator, so every sum is formed without it and the pop only
+    // picks the decremented copy.
+    assign previous_left = count_q[q][!epoch_i] != '0;
+    assign stale_pop = pop && (stale_o[q] || (advance_i && previous_left));
+    assign previous_pop = pop && !stale_o[q] && previous_left && !advance_i;
+    assign current_pop = pop && !stale_o[q] && !previous_left;
 
-    always_comb begin
-      count = count_q[q];
-      stale = stale_q[q];
-      if (pop) begin
-        if (stale_o[q]) begin
-          stale = stale - 1'b1;
-        end else begin
-          count[older] = count[older] - 1'b1;
-        end
-      end
-      if (push) begin
-        count[epoch_i] = count[epoch_i] + 1'b1;
-      end
-      if (advance_i) begin
-        stale           = stale + count[!epoch_i];
-        count[!epoch_i] = '0;
-      end
-    end
+    assign stale_kept = advance_i ? stale_q[q] + count_q[q][!epoch_i] : stale_q[q];
+    assign current_kept = push ? count_q[q][epoch_i] + 1'b1 : count_q[q][epoch_i];
+
+    assign stale = stale_pop ? stale_kept - 1'b1 : stale_kept;
+    assign current = current_pop ? current_kept - 1'b1 : current_kept;
+    assign previous = advance_i ? '0 : previous_pop ? count_q[q][!epoch_i] - 1'b1 : count_q[q][!epoch_i];
+    assign count[0] = epoch_i ? previous : current;
+    assign count[1] = epoch_i ? current : previous;
 
     assign load = push || pop || (advance_i && count_q[q][!epoch_i] != '0);
 
