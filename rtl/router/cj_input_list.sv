@@ -116,14 +116,20 @@ module cj_input_list #(
   logic [NumVcs-1:0][WindowCountWidth-1:0] window_count_next;
   logic [NumVcs-1:0]                       append_here;
 
+  // The pop comes late from the switch allocator, so the window and its count are formed both with
+  // and without it, and the pop only selects
+  logic [NumVcs-1:0]                       pop;
+  logic [NumVcs-1:0]                       fill;
+
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      logic pop;
-      pop = pop_valid_i && (pop_vc_i == VcIndexWidth'(v));
+      logic [WindowCountWidth-1:0] kept;
+      pop[v] = pop_valid_i && (pop_vc_i == VcIndexWidth'(v));
+      fill[v] = returning[v] || direct[v] || synthetic_push[v];
       append_here[v] = to_list && (push_vc_i == VcIndexWidth'(v));
-      window_count_next[v] = window_count_q[v] - WindowCountWidth'(pop)
-          + WindowCountWidth'(returning[v]) + WindowCountWidth'(direct[v])
+      kept = window_count_q[v] + WindowCountWidth'(returning[v]) + WindowCountWidth'(direct[v])
           + WindowCountWidth'(synthetic_push[v]);
+      window_count_next[v] = pop[v] ? kept - 1'b1 : kept;
     end
   end
 
@@ -161,42 +167,58 @@ module cj_input_list #(
     end
   end
 
+  function automatic entry_t [Window-1:0] filled_window(
+      entry_t [Window-1:0] window, logic [WindowCountWidth-1:0] count, logic returning,
+      entry_t fetched, logic direct, entry_t pushed, logic synthetic, entry_t synthetic_entry);
+    logic [WindowCountWidth-1:0] position;
+    position = count;
+    if (returning) begin
+      window[position[WindowIndexWidth-1:0]] = fetched;
+      position = position + 1'b1;
+    end
+    if (direct) begin
+      window[position[WindowIndexWidth-1:0]] = pushed;
+    end else if (synthetic) begin
+      window[position[WindowIndexWidth-1:0]] = synthetic_entry;
+    end
+    return window;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     for (int v = 0; v < NumVcs; v++) begin
-      logic                          pop;
-      logic   [WindowCountWidth-1:0] position;
-      entry_t [          Window-1:0] shifted;
-      pop = pop_valid_i && (pop_vc_i == VcIndexWidth'(v));
+      entry_t [Window-1:0] shifted;
+      entry_t              fetched;
+      entry_t              pushed;
+      entry_t              synthetic_entry;
+      fetched = '{synthetic: 1'b0, slot: fetch_slot_q, info: info_rdata};
+      pushed = '{synthetic: 1'b0, slot: push_slot_i, info: push_info_i};
+      synthetic_entry = '{synthetic: 1'b1, slot: '0, info: synthetic_info_i[v]};
       shifted = window_q[v];
-      if (pop) begin
-        for (int i = 0; i < Window - 1; i++) begin
-          shifted[i] = window_q[v][i+1];
-        end
+      for (int i = 0; i < Window - 1; i++) begin
+        shifted[i] = window_q[v][i+1];
       end
-      position = window_count_q[v] - WindowCountWidth'(pop);
-      if (returning[v]) begin
-        shifted[position[WindowIndexWidth-1:0]] = '{
-            synthetic: 1'b0,
-            slot: fetch_slot_q,
-            info: info_rdata
-        };
-        position = position + 1'b1;
-      end
-      if (direct[v]) begin
-        shifted[position[WindowIndexWidth-1:0]] = '{
-            synthetic: 1'b0,
-            slot: push_slot_i,
-            info: push_info_i
-        };
-      end else if (synthetic_push[v]) begin
-        shifted[position[WindowIndexWidth-1:0]] = '{
-            synthetic: 1'b1,
-            slot: '0,
-            info: synthetic_info_i[v]
-        };
-      end
-      if (pop || returning[v] || direct[v] || synthetic_push[v]) begin
-        window_q[v] <= shifted;
+      if (pop[v]) begin
+        window_q[v] <= filled_window(
+            shifted,
+            window_count_q[v] - 1'b1,
+            returning[v],
+            fetched,
+            direct[v],
+            pushed,
+            synthetic_push[v],
+            synthetic_entry
+        );
+      end else if (fill[v]) begin
+        window_q[v] <= filled_window(
+            window_q[v],
+            window_count_q[v],
+            returning[v],
+            fetched,
+            direct[v],
+            pushed,
+            synthetic_push[v],
+            synthetic_entry
+        );
       end
     end
   end
