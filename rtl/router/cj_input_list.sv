@@ -168,17 +168,18 @@ module cj_input_list #(
   end
 
   function automatic entry_t [Window-1:0] filled_window(
-      entry_t [Window-1:0] window, logic [WindowCountWidth-1:0] count, logic returning,
-      entry_t fetched, logic direct, entry_t pushed, logic synthetic, entry_t synthetic_entry);
+      entry_t [Window-1:0] window, logic [WindowCountWidth-1:0] count, logic add_fetched,
+      entry_t fetched, logic add_pushed, entry_t pushed, logic add_synthetic,
+      entry_t synthetic_entry);
     logic [WindowCountWidth-1:0] position;
     position = count;
-    if (returning) begin
+    if (add_fetched) begin
       window[position[WindowIndexWidth-1:0]] = fetched;
       position = position + 1'b1;
     end
-    if (direct) begin
+    if (add_pushed) begin
       window[position[WindowIndexWidth-1:0]] = pushed;
-    end else if (synthetic) begin
+    end else if (add_synthetic) begin
       window[position[WindowIndexWidth-1:0]] = synthetic_entry;
     end
     return window;
