@@ -509,9 +509,11 @@ OpenSTA at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the
 never flattened. read_slang writes one module per instance, and ``syn/dedup.py`` merges the copies that are
 identical once their children are merged. The 2,756 module instances of cj_dfr come down to 85 distinct
 modules, each mapped once, and OpenSTA links the hierarchical netlist. Yosys uses one core and stays near
-2 GB. Mapping cj_router alone (3.7 million cells) took about 11 minutes on a lightly loaded machine, but
-OpenSTA needs more than 12 GB to link and time that netlist, so the router must be timed on a machine with
-that much memory free. The whole cj_dfr takes well over an hour.
+2 GB. For cj_router (4.2 million cells) mapping took 15 to 31 minutes and OpenSTA 11 minutes, depending
+on the load of the machine, with a peak of 13.9 GB, so the router must be timed on a machine with that much
+memory free. The whole cj_dfr
+takes well over an hour. ``SYN_PARAMS`` sets top parameters of a unit timed alone, for example
+``SYN_PARAMS=PortIndex=23`` for an input port with the 512-flit buffer.
 
 =============================================  ============  ==================================================
 Memory                                         Shape         Synthesized as
@@ -536,5 +538,76 @@ because the reset tree is not buffered yet. Every input and output has 1,042 ps 
 the block, which leaves 1,562 ps from a pin to the first flop and 520 ps for a path that passes from an input
 straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone, which has no
 outside delay because it comes straight from the cj_regs flops.
-``syn/summary.py`` prints the worst and total negative slack and the worst paths grouped by kind, and it
-fails when a report or one of its sections is missing.
+Flops are named after the register bit they hold (``stage_group_q[3]_reg``), and the endpoints of one
+register or port bus, over every bit and instance index, form a kind. OpenSTA lists the worst slack and the
+failing count of every kind and reports the worst path of the 60 worst kinds, because a plain list of the
+worst endpoints was filled by one wide bus. ``syn/summary.py`` prints the worst and total negative slack,
+the failing endpoints per module instance and the worst path of the 15 worst kinds. It fails when a report,
+a section or a count is missing, or when a path cannot be parsed.
+
+abc maps each module alone. It buffers a net inside the module, but a net that leaves one module and fans
+out into many child instances of another keeps a single driver, for example the gate in a credit manager
+that drives 197 loads in the switch allocator (see `Router timing`_). The summary counts a failing kind apart when its
+worst path would pass with every such net (more than 16 loads, crossing a module boundary) at 50 ps per
+factor of ten in fanout, which is about what abc's buffer trees give inside a module. This is an estimate
+for sorting the failures, not a timing figure. Flattening the modules below about 10,000 gates into their
+parents would let abc see those loads, but abc had not finished the flattened switch allocator after 8
+minutes (89 s with hierarchy), so the flow keeps the hierarchy.
+
+Router timing
+~~~~~~~~~~~~~
+
+The router misses the clock. ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` gave a worst slack of
+-1,510 ps and a total of -31,252,676 ps, with 33,405 of 760,964 timing endpoints failing. Every failing
+path runs through switch allocation. It starts at a credit manager's counters, at the pool sizes of
+``cfg_i`` or at ``link_up_i``, forms ``can_send`` in cj_credit_mgr, passes the row and output picks of
+cj_switch_alloc, and ends wherever the switch grant, the credit draw or the crossbar grant is used. The
+pool check of cj_credit_mgr depends on ``link_up_i``, so with the 1,042 ps input budget the worst paths start
+at that pin. The run before the changes below gave -2,477 ps and -58,916,096 ps, with 33,480 endpoints
+failing. Its netlist timed again with ``link_up_i`` false-pathed, as an experiment, gave -1,823 ps with the
+same 33,480 endpoints failing, all behind ``can_send``.
+
+======================================================  ===========  =================
+Module where the failing paths end                      Worst slack  Failing endpoints
+======================================================  ===========  =================
+cj_power_mgr (output, allocator and column gates)       -1,510 ps    96
+cj_credit_mgr                                           -1,442 ps    2,560
+cj_epoch_count (in cj_input_port)                       -1,403 ps    4,464
+cj_link_guard                                           -1,332 ps    832
+cj_xbar_output and cj_column_buffer                     -1,284 ps    4,288
+cj_switch_alloc (input picks and row arbiters)          -1,174 ps    2,720
+cj_input_list                                           -1,034 ps    16,512
+cj_input_port                                           -974 ps      792
+cj_vc_alloc                                             -804 ps      1,141
+======================================================  ===========  =================
+
+The allocator units belong to the allocation stage, which is being reworked. For the units after it we
+measured how long each path takes once the late signal has arrived, and compared that with the 40% of the
+cycle (1,042 ps) that the unit budget gives the far side of a port. In the run before, the epoch count of
+the input port took 1,038 ps from ``sa_grant_i`` to its counters, which is the whole share, so we changed it
+to form its counts with and without the pop and let the pop only select. We did the same for the window of
+the input list. In the router the epoch count now takes 725 ps after ``sa_grant_i`` and the window 253 ps
+(587 ps before). Timed alone with ``sa_grant_i`` at 1,042 ps (``SYN_PARAMS=PortIndex=23``),
+the epoch count went from 1,055 ps to 837 ps and the window from 641 ps to 312 ps. abc maps each module
+against the whole clock and does not know that the pop arrives late, so it still folds the pop into the
+counter logic and the gain is smaller than the structure would allow. The other paths after the allocator
+fit their share (times from this run):
+
+=====================================  ==========================  =============================
+Path after the late signal             Signal                      Time to the flop
+=====================================  ==========================  =============================
+link guard flit counts                 ``draw``                    607 ps
+crossbar sequence numbers              crossbar grant              651 ps
+input port read registers              ``sa_grant_i``              211 ps
+clock gate enables                     allocator and column busy   34 to 52 ps
+=====================================  ==========================  =============================
+
+The paths that we expected to be long pass in the router: the transmit register with the age add (+233 ps),
+the sleep request (+219 ps), the idle timer (+311 ps), and the slot pools and route computation of the
+input ports, which are not among the worst kinds.
+
+The module boundaries cost time on wide nets. Each credit manager drives ``can_send`` into 197 loads of the switch
+allocator through one OR2x2 at 497 ps (an INVx1 at 942 ps in the run before, which abc mapped differently),
+and the time base register reaches the 64 input and output ports through one INVx1 with 257 loads at
+1,082 ps, which leaves the sleep request with only +219 ps. By the summary's estimate no failing kind would
+pass with those nets buffered, so the failures are logic depth.
