@@ -144,13 +144,18 @@ say which paths are of that kind.
 | Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 474 against 510 | `make test TESTS=group_level` (light) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
-| Setup slack at the slow corner, cj_router of main, unbuffered mapping (3,734,460 cells, 708,756 µm²) | no negative slack at 2,604 ps | WNS -7,791 ps, TNS -930,784,960 ps, see the known issues | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` on main, timed again alone because the first OpenSTA run ran out of memory |
+| Setup slack at the slow corner, cj_router (4,212,538 cells, 746,519 µm²) | no negative slack at 2,604 ps | WNS -1,510 ps, TNS -31,252,676 ps, 33,405 of 760,964 endpoints failing, all behind the credit managers' `can_send` and switch allocation (see the known issues). Before the epoch count and input list changes: WNS -2,477 ps, TNS -58,916,096 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets. Before the event outputs were registered, WNS was -207 ps (DECERR, TIMEOUT and LATE) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, cj_vc_alloc alone (103,859 cells, 11,496 µm²) | no negative slack at 2,604 ps | worst register to register -201 ps (-587 ps before the one-hot acquire). WNS -1,188 ps, TNS -319,252 ps, led by offer registers to `va_grant_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_switch_alloc alone (143,669 cells, 14,977 µm²) | no negative slack at 2,604 ps | WNS -1,218 ps (-1,706 ps before the row key compare), TNS -1,808,584 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
 | Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
-| Setup slack, cj_route_compute alone (6,301 cells, 620 µm²) | no negative slack at 2,604 ps | met, worst slack +549 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
+| Setup slack, cj_route_compute alone (6,258 cells, 627 µm²) | no negative slack at 2,604 ps | met, worst slack +537 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
+| Setup slack, cj_input_port alone, 512-flit port 23 (46,368 cells, 14,792 µm²) | no negative slack at 2,604 ps | WNS -452 ps, only on the 5 pass-through paths from `reeval_i` to `rx_head_port_o`. `reeval_i` leaves cj_ugal flops in the router, where these paths pass. From `sa_grant_i`, the epoch counts take 837 ps (1,055 ps before the select on the pop) and the list window 312 ps (641 ps before) | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=23` |
+| Setup slack, cj_input_port alone, 64-flit port 8 (35,922 cells, 7,516 µm²) | no negative slack at 2,604 ps | WNS -502 ps, only on the same 5 pass-through paths | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=8` |
+| Setup slack, cj_output_port alone (1,348 cells, 208 µm²) | no negative slack at 2,604 ps | WNS -326 ps, only on the pass-through from `time_i` to the clock enable `active_o`. `time_i` leaves a flop in the router, where the port meets with +219 ps | `make synth SYN_TOP=cj_output_port SYN_FILES=rtl/router.f` |
+| Setup slack, cj_link_guard alone (289 cells, 39 µm²) | no negative slack at 2,604 ps | WNS -497 ps, only on the pass-through from `flit_i` to the clock enable `active_o` | `make synth SYN_TOP=cj_link_guard SYN_FILES=rtl/router.f` |
+| Setup slack, cj_column_buffer alone (10,047 cells, 1,556 µm²) | no negative slack at 2,604 ps | met, worst slack +355 ps | `make synth SYN_TOP=cj_column_buffer SYN_FILES=rtl/router.f` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, the other 3 proved equivalent (next row) | `make mutants` |
 | Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), 5.5 minutes with the three counterexample checks | `make formal` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
@@ -225,11 +230,15 @@ weakness found while testing.
 
 ### Timing
 
-- cj_dfr has not been synthesized as a whole, and the router has no timing figure with the current flow. The
-  only router figure comes from an earlier netlist that abc mapped without a driver and load, so it was not
-  buffered. Its worst paths are single gates driving a few hundred loads (a 6.7 ns INVx1 in the slot-pool
-  store of the deep input ports, -7,791 ps), so it says little about the logic depth. OpenSTA needed more than
-  12 GB for that netlist.
+- cj_dfr has not been synthesized as a whole. The router misses the clock by 1,510 ps with 33,405 endpoints
+  failing, and every failing path runs from a credit manager through `can_send` and the switch allocator to
+  where the switch grant, the credit draw or the crossbar grant is used. The microarchitecture document,
+  section "Router timing", lists them by module. Its synthesis and timing took 26 and 41 minutes in two runs,
+  and OpenSTA needed up to 13.9 GB.
+- The pool check of cj_credit_mgr uses `link_up_i` without a register, so `can_send` follows the link-up pin
+  in the same cycle, and with the 1,042 ps input budget the router's worst paths start there. False-pathing
+  `link_up_i` on the netlist before the epoch count and input list changes, as an experiment, improved the
+  worst slack by 654 ps but left the same 33,480 endpoints failing.
 - The router's allocation stage fails when its units are timed alone. In cj_vc_alloc the output pick misses
   by 201 ps from the offer registers, and its grant reaches `va_grant_o` 1,188 ps late against the unit
   budget, on its way into the switch grant. In cj_switch_alloc the path from `can_send_i` through the row grant
@@ -239,12 +248,18 @@ weakness found while testing.
   worst register-to-register slack from -587 ps to -201 ps. Comparing the row members' keys once per row took
   the switch path from -1,706 ps to -1,218 ps. What is left needs a pipeline change to the allocation stages,
   for example a registered credit draw, which has not been made.
-- abc maps each module on its own, so a register that fans out into many child instances is not buffered
-  across the boundary. The unit figures include such delays, which a flow with buffer repair would remove.
-- A unit timed alone gives every other port 40% of the cycle outside it. The column drain through the link
-  guard and the age add, the progressive decision in the receive cycle, and the path from the endpoint's
-  event flops to the counter enables of cj_regs_counters have not been timed across their units. The
-  endpoint's event outputs leave from flops, so the counters count each event one cycle after it happens.
+- abc maps each module on its own, so a net that leaves one module and fans out into many child instances of
+  another keeps one driver (the credit manager drives `can_send` into 197 loads of the switch allocator at
+  497 ps, and the time base drives 257 loads at 1,082 ps). The summary estimates that no failing kind would
+  pass with those nets buffered. Flattening the modules below about 10,000 gates would let abc see those
+  loads, but abc had not finished the flattened switch allocator after 8 minutes (89 s with hierarchy), so
+  the flow keeps the hierarchy.
+- abc maps every module against the whole clock and does not know which inputs arrive late, so it can fold
+  a late select back into an adder. The epoch count of the input port still takes 725 ps after
+  `sa_grant_i` in the router, after its counts were formed with and without the pop.
+- A unit timed alone gives every other port 40% of the cycle outside it. The path from the endpoint's event
+  flops to the counter enables of cj_regs_counters has not been timed across its units. The endpoint's event
+  outputs leave from flops, so the counters count each event one cycle after it happens.
 - cj_endpoint has a combinational path from its AXI slave request input to its response output through the
   request split, which meets the unit budget with 27 ps to spare. A chip integrating the block would need to
   know its length.
