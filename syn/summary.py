@@ -94,6 +94,8 @@ def paths_of(lines):
         text = line.strip()
         m = re.match(r"^kind (\S+)$", text)
         if m:
+            if kind is not None:
+                fail(f"no path reported to {kind}")
             kind = m.group(1)
             continue
         m = re.match(r"^Startpoint: (\S+) \((.*)\)", text)
