@@ -2,9 +2,12 @@
 // A VC with nothing outstanding owns one reserved slot, and beyond that it
 // draws from the pool of depth - NumVcs slots, limited per class by its cap.
 // We share pool slots out by a prefix count over the VCs that need one, from a
-// rotating start, so all VCs flagged in can_send_o can draw in one cycle.
+// rotating start, so all VCs flagged in can_send_o can draw in one cycle. With
+// CheckAhead set the flags are read a cycle before the draw, so every VC flagged
+// in the previous cycle is counted as drawing in this one.
 module cj_credit_mgr #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    parameter bit CheckAhead = 1'b0,
     localparam int unsigned NumVcs = Cfg.num_vcs,
     localparam int unsigned CountWidth = cj_pkg::CountWidth
 ) (
@@ -32,6 +35,8 @@ module cj_credit_mgr #(
   logic [      NumVcs-1:0]                     vc_class;
   logic [      NumVcs-1:0]                     credit_hit;
   logic [      NumVcs-1:0]                     want_pool;
+  logic [      NumVcs-1:0]                     in_flight;
+  logic [             1:0][RankCountWidth-1:0] flight_pool;
   logic [      NumVcs-1:0]                     pool_ok;
   logic [  CountWidth-1:0]                     pool_free;
   logic [             1:0][    CountWidth-1:0] class_free;
@@ -46,22 +51,49 @@ module cj_credit_mgr #(
     assign vc_class[v] = class_of_vc(VcWidth'(v));
   end
 
-  // Pool room
+  // Draws in flight
+  if (CheckAhead) begin : g_ahead
+    logic [NumVcs-1:0] can_send_q;
+
+    // Reset to all ones, the value it settles to when every credit is home, so an idle
+    // port keeps its clock gate closed.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        can_send_q <= '1;
+      end else begin
+        can_send_q <= can_send_o;
+      end
+    end
+
+    assign in_flight = can_send_q;
+  end else begin : g_now
+    assign in_flight = '0;
+  end
+
+  // Pool room, less the slots of draws in flight
   always_comb begin
     logic [CountWidth-1:0] pool_size;
     logic [CountWidth-1:0] pool_used;
-    pool_size = depth_i - CountWidth'(NumVcs);
-    pool_used = pool_used_q[0] + pool_used_q[1];
-    pool_free = (pool_size > pool_used) ? pool_size - pool_used : '0;
-    for (int c = 0; c < 2; c++) begin
-      class_free[c] = (class_cap_i[c] > pool_used_q[c]) ? class_cap_i[c] - pool_used_q[c] : '0;
+    logic [1:0][CountWidth-1:0] class_used;
+    flight_pool = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (in_flight[v] && used_q[v] != '0) begin
+        flight_pool[vc_class[v]] = flight_pool[vc_class[v]] + 1'b1;
+      end
     end
+    for (int c = 0; c < 2; c++) begin
+      class_used[c] = pool_used_q[c] + CountWidth'(flight_pool[c]);
+      class_free[c] = (class_cap_i[c] > class_used[c]) ? class_cap_i[c] - class_used[c] : '0;
+    end
+    pool_size = depth_i - CountWidth'(NumVcs);
+    pool_used = class_used[0] + class_used[1];
+    pool_free = (pool_size > pool_used) ? pool_size - pool_used : '0;
   end
 
   // Rotating prefix count over VCs that need a pool slot
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      want_pool[v] = link_up_i && used_q[v] != '0;
+      want_pool[v] = link_up_i && (used_q[v] != '0 || in_flight[v]);
     end
   end
 
@@ -140,7 +172,10 @@ module cj_credit_mgr #(
 
   assign used_o   = used_q;
   assign idle_o   = ~|used_q;
-  assign active_o = change || contention;
+
+  // Without contention every flag is set, so the in-flight copy needs a clock edge only
+  // until it has caught up with all ones.
+  assign active_o = change || contention || (CheckAhead && in_flight != '1);
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -158,13 +193,17 @@ module cj_credit_mgr #(
   end
 
   a_draw_allowed :
-  assert property (link_up_i |-> (draw_i & ~can_send_o) == '0);
+  assert property (link_up_i |-> (draw_i & ~(CheckAhead ? in_flight : can_send_o)) == '0);
   a_credit_owed :
   assert property (link_up_i && credit_i.valid |-> 32'(credit_i.vc) < NumVcs && used_q[credit_i.vc] != '0);
   a_pool_tracks :
   assert property (pool_used_q == pool_check);
   a_pool_bound :
   assert property (pool_used_q[0] + pool_used_q[1] <= depth_i - CountWidth'(NumVcs));
+  for (genvar c = 0; c < 2; c++) begin : g_check_class
+    a_class_bound :
+    assert property (pool_take[c] != '0 |=> pool_used_q[c] <= class_cap_i[c]);
+  end
   for (genvar v = 0; v < NumVcs; v++) begin : g_check
     a_used_bound :
     assert property (used_q[v] <= depth_i);

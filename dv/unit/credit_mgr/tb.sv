@@ -5,6 +5,13 @@ module tb;
   localparam cfg_t Cfg = DefaultCfg;
   localparam int NumVcs = Cfg.num_vcs;
 
+  // In the router the flags are read a cycle before the draw
+`ifdef CJ_CHECK_AHEAD
+  localparam bit CheckAhead = 1'b1;
+`else
+  localparam bit CheckAhead = 1'b0;
+`endif
+
   logic clk;
   logic rst_n;
   logic link_up;
@@ -13,11 +20,13 @@ module tb;
   logic [NumVcs-1:0] draw;
   credit_t credit;
   logic [NumVcs-1:0] can_send;
+  logic [NumVcs-1:0] flags_last;
   logic [NumVcs-1:0][CountWidth-1:0] used;
   logic idle;
 
   cj_credit_mgr #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .CheckAhead(CheckAhead)
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -88,6 +97,14 @@ module tb;
     int wanting_class[2] = '{0, 0};
     bit all_fit;
     bit idle_expected = 1;
+    int counted[NumVcs];
+
+    // With the check ahead, a VC flagged in the last cycle may draw in this one, so it
+    // counts as one more flit outstanding
+    for (int v = 0; v < NumVcs; v++) begin
+      counted[v] = outstanding[v] + ((CheckAhead && link_up && flags_last[v]) ? 1 : 0);
+    end
+
     for (int v = 0; v < NumVcs; v++) begin
       if (used[v] !== CountWidth'(outstanding[v])) begin
         $error("cycle %0d used[%0d]=%0d, expected %0d", cycle, v, used[v], outstanding[v]);
@@ -99,9 +116,9 @@ module tb;
         errors++;
       end
       if (outstanding[v] != 0) idle_expected = 0;
-      pool_total += pool_use(outstanding[v]);
-      class_total[vc_class(v)] += pool_use(outstanding[v]);
-      if (outstanding[v] != 0) begin
+      pool_total += pool_use(counted[v]);
+      class_total[vc_class(v)] += pool_use(counted[v]);
+      if (counted[v] != 0) begin
         wanting_total++;
         wanting_class[vc_class(v)]++;
       end
@@ -117,7 +134,7 @@ module tb;
 
     // A VC with nothing outstanding owns its reserved slot
     for (int v = 0; v < NumVcs; v++) begin
-      if (outstanding[v] == 0 && !can_send[v]) begin
+      if (counted[v] == 0 && !can_send[v]) begin
         $error("cycle %0d VC %0d refused with its reserved slot free", cycle, v);
         errors++;
       end
@@ -169,6 +186,7 @@ module tb;
     draw = '0;
     credit = '0;
     link_up = 1'b0;
+    flags_last = '0;
     foreach (outstanding[v]) outstanding[v] = 0;
     foreach (occupancy[v]) occupancy[v] = 0;
 
@@ -178,6 +196,7 @@ module tb;
     rst_n = 1'b1;
     @(negedge clk);
     link_up = 1'b1;
+    #1 flags_last = can_send;
 
     serve_percent = 50;
     draw_percent = 50;
@@ -213,7 +232,7 @@ module tb;
       // Draws from the VCs flagged together
       draws = 0;
       for (int v = 0; v < NumVcs; v++) begin
-        draw[v] = can_send[v] && $urandom_range(0, 99) < draw_percent;
+        draw[v] = (CheckAhead ? flags_last[v] : can_send[v]) && $urandom_range(0, 99) < draw_percent;
         if (draw[v]) begin
           draws++;
           if (link_up) begin
@@ -275,6 +294,7 @@ module tb;
         end
       end
       cycle++;
+      #1 flags_last = can_send;
     end
 
     // Everything comes home
@@ -302,6 +322,7 @@ module tb;
         end
       end
       cycle++;
+      #1 flags_last = can_send;
       @(negedge clk);
     end
     credit = '0;
