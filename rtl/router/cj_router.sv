@@ -272,7 +272,8 @@ module cj_router #(
     );
 
     cj_credit_mgr #(
-        .Cfg(Cfg)
+        .Cfg       (Cfg),
+        .CheckAhead(1'b1)
     ) u_credit_mgr (
         .clk_i      (output_clk[p]),
         .rst_ni     (rst_ni),

@@ -1,8 +1,11 @@
 // Switch allocation input pick of one input port, registered for the output pick.
 // Each cycle it offers one VC: an urgent VC first, then a VC that holds its output
 // VC by rank and round robin, then the head that VC allocation offers, as a
-// speculative request. The VC in flight may be offered again, because the output
-// pick reads whatever flit is at the front of that VC by then.
+// speculative request. Only a VC whose output VC has can_send is picked, and the
+// credit manager keeps that flag good for the draw in the next cycle. The VC in
+// flight may be offered again with the flit behind. The pick also tells the output
+// pick which flit will be at the front of the VC by then, so that stage needs no
+// candidate lookup of its own.
 module cj_sa_input_pick #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -22,13 +25,17 @@ module cj_sa_input_pick #(
     output logic              [  cj_pkg::VcWidth-1:0]             pick_vc_o,
     output logic              [cj_pkg::PortWidth-1:0]             pick_port_o,
     output logic              [  cj_pkg::VcWidth-1:0]             pick_out_vc_o,
-    output logic              [cj_pkg::RankWidth-1:0]             pick_rank_o
+    output logic              [cj_pkg::RankWidth-1:0]             pick_rank_o,
+    output logic                                                  front_valid_o,
+    output logic                                                  front_head_o,
+    output logic                                                  front_tail_o,
+    output logic                                                  front_allocated_o,
+    output logic                                                  front_bank_o
 );
 
   import cj_pkg::*;
 
   localparam int unsigned PortIndexWidth = $clog2(NumPorts);
-  localparam int unsigned VcIndexWidth = $clog2(NumVcs);
 
   // A VC that holds its output VC and waits 15 cycles without a grant becomes
   // urgent. It then goes first in its input and counts as the oldest rank in its
@@ -99,86 +106,132 @@ module cj_sa_input_pick #(
     end
   end
 
-  // Urgent VCs
-  /* verilator lint_off UNUSEDSIGNAL */  // the index form of the grant is used
-  logic [      NumVcs-1:0] urgent_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [VcIndexWidth-1:0] urgent_index;
-  logic                    urgent_valid;
-  logic                    urgent_done;
+  // Arbitration order
+  logic [NumVcs-1:0]             urgent_first_q;
+  logic [NumVcs-1:0]             normal_first_q;
+  logic [NumVcs-1:0][NumVcs-1:0] urgent_ahead;
+  logic [NumVcs-1:0][NumVcs-1:0] normal_ahead;
 
-  // Rotate only once the urgent winner is granted, so it keeps requesting
-  // every cycle until then.
-  assign urgent_done = grant_i.valid && grant_i.vc == VcWidth'(urgent_index);
+  // The round-robin turns come from registers and the rank compares need only the
+  // candidates, so both orders are ready by the time the credit lookup settles.
+  for (genvar v = 0; v < NumVcs; v++) begin : g_order
+    for (genvar w = 0; w < NumVcs; w++) begin : g_other
+      if (w == v) begin : g_self
+        assign urgent_ahead[v][w] = 1'b0;
+        assign normal_ahead[v][w] = 1'b0;
+      end else begin : g_pair
+        logic urgent_turn;
+        logic normal_turn;
 
-  cj_rr_arb #(
-      .N(NumVcs)
-  ) u_urgent (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (urgent_req),
-      .advance_i    (urgent_done),
-      .grant_o      (urgent_grant),
-      .grant_index_o(urgent_index),
-      .valid_o      (urgent_valid)
-  );
+        assign urgent_turn = (urgent_first_q[w] && !urgent_first_q[v])
+            || (urgent_first_q[w] == urgent_first_q[v] && w < v);
+        assign normal_turn = (normal_first_q[w] && !normal_first_q[v])
+            || (normal_first_q[w] == normal_first_q[v] && w < v);
+        assign urgent_ahead[v][w] = urgent_turn;
+        assign normal_ahead[v][w] = rank[w] > rank[v] || (rank[w] == rank[v] && normal_turn);
+      end
+    end
+  end
 
-  // Allocated VCs
-  /* verilator lint_off UNUSEDSIGNAL */  // the index form of the grant is used
-  logic [      NumVcs-1:0] normal_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [VcIndexWidth-1:0] normal_index;
-  logic                    normal_valid;
+  // Urgent and allocated VCs
+  logic [NumVcs-1:0] urgent_grant;
+  logic [NumVcs-1:0] normal_grant;
+  logic              urgent_valid;
+  logic              normal_valid;
+  logic              urgent_done;
 
-  cj_age_arb #(
-      .N(NumVcs)
-  ) u_normal (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (nonspec_req),
-      .nonspec_i    ('1),
-      .rank_i       (rank),
-      .advance_i    (!urgent_valid),
-      .grant_o      (normal_grant),
-      .grant_index_o(normal_index),
-      .valid_o      (normal_valid)
-  );
+  for (genvar v = 0; v < NumVcs; v++) begin : g_grant
+    assign urgent_grant[v] = urgent_req[v] && (urgent_req & urgent_ahead[v]) == '0;
+    assign normal_grant[v] = nonspec_req[v] && (nonspec_req & normal_ahead[v]) == '0;
+  end
+
+  assign urgent_valid = urgent_req != '0;
+  assign normal_valid = nonspec_req != '0;
+
+  // Rotate the urgent turn only once its winner is granted, so it keeps requesting
+  // every cycle until then
+  assign urgent_done  = grant_i.valid && (urgent_grant & (NumVcs'(1) << grant_i.vc)) != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_first_q <= '1;
+    end else if (urgent_done) begin
+      urgent_first_q <= ~((urgent_grant << 1) - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      normal_first_q <= '1;
+    end else if (!urgent_valid && normal_valid) begin
+      normal_first_q <= ~((normal_grant << 1) - 1'b1);
+    end
+  end
 
   // Choose the pick
   logic                   spec_ok;
   logic                   next_valid;
   logic                   next_spec;
+  logic     [ NumVcs-1:0] next_pick;
   logic     [VcWidth-1:0] next_vc;
   /* verilator lint_off UNUSEDSIGNAL */  // only the packet fields are registered
   vc_cand_t               next_cand;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [ NumVcs-1:0] offer_onehot;
+  logic     [ NumVcs-1:0] pick_urgent;
 
-  assign spec_ok = offer_i.valid && ready[offer_i.vc];
+  assign offer_onehot = offer_i.valid ? NumVcs'(1) << offer_i.vc : '0;
+  assign spec_ok = (offer_onehot & ready) != '0;
 
   always_comb begin
     next_valid = 1'b1;
     next_spec  = 1'b0;
-    next_vc    = '0;
+    next_pick  = '0;
     if (urgent_valid) begin
-      next_vc = VcWidth'(urgent_index);
+      next_pick = urgent_grant;
     end else if (normal_valid) begin
-      next_vc = VcWidth'(normal_index);
+      next_pick = normal_grant;
     end else if (spec_ok) begin
-      next_vc   = offer_i.vc;
+      next_pick = offer_onehot;
       next_spec = 1'b1;
     end else begin
       next_valid = 1'b0;
     end
   end
 
-  assign next_cand = cand_i[next_vc];
+  // One-hot selects, to keep an index encode and a mux off the path
+  always_comb begin
+    next_vc   = '0;
+    next_cand = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (next_pick[v]) begin
+        next_vc   = next_vc | VcWidth'(v);
+        next_cand = next_cand | cand_i[v];
+      end
+    end
+  end
+
+  assign pick_urgent = next_pick & urgent;
 
   // Pick register
+  logic      first_valid_q;
+  logic      first_head_q;
+  logic      first_tail_q;
+  logic      first_allocated_q;
+  logic      first_bank_q;
+  logic      second_valid_q;
+  logic      second_tail_q;
+  logic      second_bank_q;
+  in_grant_t grant_q;
+  logic      moved_on;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
+      grant_q      <= '0;
     end else begin
       pick_valid_q <= next_valid;
+      grant_q      <= grant_i;
     end
   end
 
@@ -194,21 +247,60 @@ module cj_sa_input_pick #(
       pick_vc_q     <= next_vc;
       pick_port_q   <= next_cand.port;
       pick_out_vc_q <= next_cand.out_vc;
-      pick_rank_q   <= urgent[next_vc] ? '1 : next_cand.rank;
+      pick_rank_q   <= (pick_urgent != '0) ? '1 : next_cand.rank;
     end
   end
 
-  assign pick_valid_o  = pick_valid_q;
-  assign pick_spec_o   = pick_spec_q;
-  assign pick_vc_o     = pick_vc_q;
-  assign pick_port_o   = pick_port_q;
-  assign pick_out_vc_o = pick_out_vc_q;
-  assign pick_rank_o   = pick_rank_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q     <= 1'b0;
+      first_head_q      <= 1'b0;
+      first_tail_q      <= 1'b0;
+      first_allocated_q <= 1'b0;
+      first_bank_q      <= 1'b0;
+      second_valid_q    <= 1'b0;
+      second_tail_q     <= 1'b0;
+      second_bank_q     <= 1'b0;
+    end else if (next_valid) begin
+      first_valid_q     <= next_cand.valid;
+      first_head_q      <= next_cand.head;
+      first_tail_q      <= next_cand.tail;
+      first_allocated_q <= next_cand.allocated;
+      first_bank_q      <= next_cand.bank;
+      second_valid_q    <= next_cand.second_valid;
+      second_tail_q     <= next_cand.second_tail;
+      second_bank_q     <= next_cand.second_bank;
+    end
+  end
+
+  // Front of the picked VC in the next cycle. Its list moves only when the switch grants the
+  // VC, and then the flit behind comes up. The candidate shows that flit only within the
+  // packet, so a grant of the tail leaves nothing to send, and the flit behind a granted
+  // head belongs to a packet that now owns its output VC.
+  assign moved_on          = grant_q.valid && grant_q.vc == pick_vc_q;
+  assign front_valid_o     = moved_on ? second_valid_q : first_valid_q;
+  assign front_head_o      = !moved_on && first_head_q;
+  assign front_tail_o      = moved_on ? second_tail_q : first_tail_q;
+  assign front_allocated_o = moved_on || first_allocated_q;
+  assign front_bank_o      = moved_on ? second_bank_q : first_bank_q;
+
+  assign pick_valid_o      = pick_valid_q;
+  assign pick_spec_o       = pick_spec_q;
+  assign pick_vc_o         = pick_vc_q;
+  assign pick_port_o       = pick_port_q;
+  assign pick_out_vc_o     = pick_out_vc_q;
+  assign pick_rank_o       = pick_rank_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_spec_only_head :
+  default disable iff (!rst_ni);
+
+  a_pick_onehot :
+  assert property ($onehot0(next_pick) && next_valid == (next_pick != '0));
+  a_next_has_credit :
+  assert property (next_valid |-> ready[next_vc]);
+  a_spec_only_head :
   assert property (next_valid && next_spec |-> next_cand.head && !next_cand.allocated);
   a_spec_matches_offer :
   assert property (next_valid && next_spec |-> offer_i.valid && offer_i.vc == next_vc);

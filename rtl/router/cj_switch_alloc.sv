@@ -1,9 +1,9 @@
 // Speculative switch allocator, input first, in two registered stages.
-// Each input registers one pick (cj_sa_input_pick). In the next cycle each row of
-// four inputs grants every output to at most one of its inputs, non-speculative
-// first, then by rank and round robin, and only with a credit, a column slot and
-// a bank the input port can read. A speculative grant stands only when VC
-// allocation grants the same head in that cycle.
+// Each input registers one pick (cj_sa_input_pick), which already owns a credit.
+// In the next cycle each row of four inputs grants every output to at most one of
+// its inputs, non-speculative first, then by rank and round robin, and only with a
+// column slot and a bank the input port can read. A speculative grant stands only
+// when VC allocation grants the same head in that cycle.
 module cj_switch_alloc #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -34,61 +34,70 @@ module cj_switch_alloc #(
   localparam int unsigned PortIndexWidth = $clog2(NumPorts);
   localparam int unsigned OffsetWidth = $bits(xbar_grant_t) - 1;
 
-  logic     [NumPorts-1:0]                pick_valid;
-  logic     [NumPorts-1:0]                pick_spec;
-  logic     [NumPorts-1:0][  VcWidth-1:0] pick_vc;
-  logic     [NumPorts-1:0][PortWidth-1:0] pick_port;
-  logic     [NumPorts-1:0][  VcWidth-1:0] pick_out_vc;
-  logic     [NumPorts-1:0][RankWidth-1:0] pick_rank;
-  vc_cand_t [NumPorts-1:0]                front;
-  logic     [NumPorts-1:0]                request;
-  logic     [NumPorts-1:0]                granted;
+  logic [NumPorts-1:0]                pick_valid;
+  logic [NumPorts-1:0]                pick_spec;
+  logic [NumPorts-1:0][  VcWidth-1:0] pick_vc;
+  logic [NumPorts-1:0][PortWidth-1:0] pick_port;
+  logic [NumPorts-1:0][  VcWidth-1:0] pick_out_vc;
+  logic [NumPorts-1:0][RankWidth-1:0] pick_rank;
+  logic [NumPorts-1:0]                front_valid;
+  logic [NumPorts-1:0]                front_head;
+  logic [NumPorts-1:0]                front_tail;
+  logic [NumPorts-1:0]                front_allocated;
+  logic [NumPorts-1:0]                front_bank;
+  logic [NumPorts-1:0]                eligible;
+  logic [NumPorts-1:0]                avoided;
+  logic [NumPorts-1:0]                request;
+  logic [NumPorts-1:0]                granted;
 
   // Input pick and request check
   for (genvar i = 0; i < NumPorts; i++) begin : g_input
     localparam int unsigned Row = i / Subswitch;
 
-    logic                      flit_ok;
-    logic                      target_ok;
-    logic [PortIndexWidth-1:0] port;
+    logic flit_ok;
+    logic target_ok;
 
     cj_sa_input_pick #(
         .Cfg(Cfg)
     ) u_pick (
-        .clk_i        (slice_clk_i[i]),
-        .rst_ni       (rst_ni),
-        .cand_i       (cand_i[i]),
-        .avoid_valid_i(avoid_valid_i[i]),
-        .avoid_bank_i (avoid_bank_i[i]),
-        .can_send_i   (can_send_i),
-        .col_free_i   (col_free_i[Row]),
-        .offer_i      (va_offer_i[i]),
-        .grant_i      (sa_grant_o[i]),
-        .pick_valid_o (pick_valid[i]),
-        .pick_spec_o  (pick_spec[i]),
-        .pick_vc_o    (pick_vc[i]),
-        .pick_port_o  (pick_port[i]),
-        .pick_out_vc_o(pick_out_vc[i]),
-        .pick_rank_o  (pick_rank[i])
+        .clk_i            (slice_clk_i[i]),
+        .rst_ni           (rst_ni),
+        .cand_i           (cand_i[i]),
+        .avoid_valid_i    (avoid_valid_i[i]),
+        .avoid_bank_i     (avoid_bank_i[i]),
+        .can_send_i       (can_send_i),
+        .col_free_i       (col_free_i[Row]),
+        .offer_i          (va_offer_i[i]),
+        .grant_i          (sa_grant_o[i]),
+        .pick_valid_o     (pick_valid[i]),
+        .pick_spec_o      (pick_spec[i]),
+        .pick_vc_o        (pick_vc[i]),
+        .pick_port_o      (pick_port[i]),
+        .pick_out_vc_o    (pick_out_vc[i]),
+        .pick_rank_o      (pick_rank[i]),
+        .front_valid_o    (front_valid[i]),
+        .front_head_o     (front_head[i]),
+        .front_tail_o     (front_tail[i]),
+        .front_allocated_o(front_allocated[i]),
+        .front_bank_o     (front_bank[i])
     );
 
-    // The picked VC may have moved on since the pick, so the flit to send is
-    // whatever is at its front now. A packet change shows as a head that is
-    // not allocated and fails the check.
-    assign front[i] = cand_i[i][pick_vc[i]];
-    assign port = pick_port[i][PortIndexWidth-1:0];
     assign target_ok = 32'(pick_port[i]) < NumPorts && 32'(pick_out_vc[i]) < NumVcs;
 
+    // The credit and, for a speculative head, a free output VC were checked at the pick.
+    // A head whose output VC was taken since then can still bid, but VC allocation never
+    // grants a held output VC, so its grant cannot stand.
     always_comb begin
       if (pick_spec[i]) begin
-        flit_ok = front[i].valid && front[i].head && !front[i].allocated && !held_i[port][pick_out_vc[i]];
+        flit_ok = front_valid[i] && front_head[i] && !front_allocated[i];
       end else begin
-        flit_ok = front[i].valid && front[i].allocated;
+        flit_ok = front_valid[i] && front_allocated[i];
       end
     end
 
-    assign request[i] = pick_valid[i] && flit_ok && target_ok && can_send_i[port][pick_out_vc[i]]
-        && col_free_i[Row][port] && !(avoid_valid_i[i] && avoid_bank_i[i] == front[i].bank);
+    assign eligible[i] = pick_valid[i] && flit_ok && target_ok;
+    assign avoided[i]  = avoid_valid_i[i] && avoid_bank_i[i] == front_bank[i];
+    assign request[i]  = eligible[i] && !avoided[i];
   end
 
   // Output pick per row and output
@@ -102,44 +111,84 @@ module cj_switch_alloc #(
       assign key[k] = {!pick_spec[r*Subswitch+k], pick_rank[r*Subswitch+k]};
     end
 
-    // The keys come from the pick registers, so we compare the four members once per row and
-    // each output only masks the result with its requests. This keeps the age order off the
-    // path from the credit check to the grant.
+    // Keys come from the pick registers
     for (genvar k = 0; k < Subswitch; k++) begin : g_beats
       for (genvar j = 0; j < Subswitch; j++) begin : g_other
         assign beats[k][j] = key[j] > key[k];
       end
     end
 
+    // Every member asks for one output only, so we settle the row per member. Member j
+    // blocks k when it asks for the same output and goes ahead on a larger key, or on an
+    // equal key when it comes first in that output's round-robin order. All of this comes
+    // from registers.
+    logic [ NumPorts-1:0][Subswitch-1:0] turn;
+    logic [Subswitch-1:0]                winner;
+
+    for (genvar k = 0; k < Subswitch; k++) begin : g_winner
+      localparam int unsigned Input = r * Subswitch + k;
+
+      logic [Subswitch-1:0] first;
+      logic [Subswitch-1:0] blockers;
+
+      assign first = turn[pick_port[Input][PortIndexWidth-1:0]];
+
+      for (genvar j = 0; j < Subswitch; j++) begin : g_other
+        localparam int unsigned Other = r * Subswitch + j;
+
+        if (j == k) begin : g_self
+          assign blockers[j] = 1'b0;
+        end else begin : g_pair
+          logic turn_first;
+          assign turn_first = (first[j] && !first[k]) || (first[j] == first[k] && j < k);
+          assign blockers[j] = eligible[Other] && pick_port[Other] == pick_port[Input]
+              && (beats[k][j] || (key[j] == key[k] && turn_first));
+        end
+      end
+
+      assign winner[k] = eligible[Input] && blockers == '0;
+    end
+
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
       logic [  Subswitch-1:0] row_request;
-      logic [  Subswitch-1:0] oldest;
       logic [  Subswitch-1:0] row_grant;
+      logic [  Subswitch-1:0] first_q;
       logic [OffsetWidth-1:0] row_index;
-      logic                   row_valid;
 
+      assign turn[o] = first_q;
+
+      // A winner that may not read its bank in the next cycle is not granted, and the output
+      // stays unused for that cycle. Avoids are rare, and keeping the late bank check out of
+      // the row order is what lets the grant meet the cycle.
       for (genvar k = 0; k < Subswitch; k++) begin : g_member
         localparam int unsigned Input = r * Subswitch + k;
 
         assign row_request[k] = request[Input] && pick_port[Input] == PortWidth'(o);
-        assign oldest[k] = row_request[k] && (row_request & beats[k]) == '0;
+        assign row_grant[k] = winner[k] && pick_port[Input] == PortWidth'(o) && col_free_i[r][o] && !avoided[Input];
         assign final_grant[r][o][k] = row_grant[k]
             && (!pick_spec[Input] || (va_grant_i[Input].valid && va_grant_i[Input].vc == pick_vc[Input]));
       end
 
-      cj_rr_arb #(
-          .N(Subswitch)
-      ) u_pick (
-          .clk_i        (slice_clk_i[o]),
-          .rst_ni       (rst_ni),
-          .req_i        (oldest),
-          .advance_i    (final_grant[r][o] != '0),
-          .grant_o      (row_grant),
-          .grant_index_o(row_index),
-          .valid_o      (row_valid)
-      );
+      // Round-robin position, the bits at and above it set. A grant to the top member
+      // clears them all, which orders the members as all ones would.
+      always_ff @(posedge slice_clk_i[o] or negedge rst_ni) begin
+        if (!rst_ni) begin
+          first_q <= '1;
+        end else if (final_grant[r][o] != '0) begin
+          first_q <= ~((row_grant << 1) - 1'b1);
+        end
+      end
 
-      assign xbar_grant_o[r][o].valid  = row_valid && final_grant[r][o] != '0;
+      always_comb begin
+        row_index = '0;
+        for (int k = 0; k < Subswitch; k++) begin
+          if (row_grant[k]) begin
+            row_index = row_index | OffsetWidth'(k);
+          end
+        end
+      end
+
+      assign xbar_grant_o[r][o].valid  = final_grant[r][o] != '0;
       assign xbar_grant_o[r][o].offset = row_index;
     end
   end
@@ -170,7 +219,7 @@ module cj_switch_alloc #(
     end
 
     for (genvar i = 0; i < NumPorts; i++) begin : g_input
-      assign names_output[i] = request[i] && pick_port[i] == PortWidth'(p);
+      assign names_output[i] = eligible[i] && pick_port[i] == PortWidth'(p);
     end
 
     assign slice_active_o[p] = cand_valid != '0 || pick_valid[p] || names_output != '0;
@@ -186,7 +235,7 @@ module cj_switch_alloc #(
 
       for (genvar i = 0; i < NumPorts; i++) begin : g_input
         assign sends[i] = final_grant[i/Subswitch][o][i%Subswitch] && pick_out_vc[i] == VcWidth'(v);
-        assign ends[i] = sends[i] && front[i].tail;
+        assign ends[i]  = sends[i] && front_tail[i];
       end
 
       assign draw_o[o][v] = sends != '0;
@@ -225,7 +274,7 @@ module cj_switch_alloc #(
       a_one_draw_per_vc :
       assert property ($onehot0(g_draw[o].g_vc[v].sends));
       a_draw_needs_credit :
-      assert property (draw_o[o][v] |-> can_send_i[o][v]);
+      assert property (draw_o[o][v] |-> $past(can_send_i[o][v]));
 
       for (genvar i = 0; i < NumPorts; i++) begin : g_check_input
         a_draw_matches_grant :
@@ -240,8 +289,27 @@ module cj_switch_alloc #(
 
     a_grant_implies_request :
     assert property (granted[i] |-> request[i]);
+
+    // The front the pick predicted is the one the input port shows now
+    /* verilator lint_off UNUSEDSIGNAL */  // second flit fields are not compared
+    vc_cand_t front;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign front = cand_i[i][pick_vc[i]];
+
+    a_front_predicted :
+    assert property (request[i] |-> front.valid && front.head == front_head[i] && front.tail == front_tail[i]
+        && front.bank == front_bank[i]);
+    a_front_allocated :
+    assert property (request[i] && !pick_spec[i] |-> front.allocated);
+    a_front_not_allocated :
+    assert property (granted[i] && pick_spec[i] |-> !front.allocated);
+    a_grant_needs_column :
+    assert property (granted[i] |-> col_free_i[Row][pick_port[i][PortIndexWidth-1:0]]);
+    a_spec_output_free :
+    assert property (granted[i] && pick_spec[i] |-> !held_i[pick_port[i][PortIndexWidth-1:0]][pick_out_vc[i]]);
     a_avoided_bank :
-    assert property (granted[i] && avoid_valid_i[i] |-> front[i].bank != avoid_bank_i[i]);
+    assert property (granted[i] && avoid_valid_i[i] |-> front_bank[i] != avoid_bank_i[i]);
     a_spec_needs_va :
     assert property (granted[i] && pick_spec[i] |-> va_grant_i[i].valid && va_grant_i[i].vc == pick_vc[i]);
     a_nonspec_holds_vc :

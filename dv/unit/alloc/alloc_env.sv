@@ -39,6 +39,7 @@ module alloc_env #(
   logic        [NumPorts-1:0]               avoid_valid;
   logic        [NumPorts-1:0]               avoid_bank;
   logic        [NumPorts-1:0][  NumVcs-1:0] can_send;
+  logic        [NumPorts-1:0][  NumVcs-1:0] can_send_last;
   logic        [ NumRows-1:0][NumPorts-1:0] col_free;
   in_grant_t   [NumPorts-1:0]               va_grant;
   in_grant_t   [NumPorts-1:0]               sa_grant;
@@ -212,6 +213,8 @@ module alloc_env #(
       avoid_valid[i] = pct(avoid_rate) != 0;
       avoid_bank[i]  = $urandom_range(1) != 0;
     end
+    // A credit flag is read at the input pick and stands for the draw a cycle later
+    can_send_last = can_send;
     for (int o = 0; o < NumPorts; o++) begin
       for (int v = 0; v < NumVcs; v++) can_send[o][v] = pct(credit_rate) != 0;
     end
@@ -310,7 +313,7 @@ module alloc_env #(
           fail($sformatf(
                "SA grant to input %0d VC %0d whose packet does not own its output VC", i, v));
         end
-        if (!can_send[front.port][front.out_vc])
+        if (!can_send_last[front.port][front.out_vc])
           fail($sformatf("SA grant to input %0d without credit", i));
         if (!col_free[row][front.port])
           fail($sformatf("SA grant to input %0d without column slot", i));
@@ -349,7 +352,7 @@ module alloc_env #(
         if (allocated[i][v] && visible(i, v, 0)) begin
           flit_s front;
           front = queue[i][v][0];
-          ready = can_send[front.port][front.out_vc] && col_free[i / Subswitch][front.port]
+          ready = can_send_last[front.port][front.out_vc] && col_free[i / Subswitch][front.port]
               && !(avoid_valid[i] && avoid_bank[i] == front.bank);
         end
         if (!ready || sa_to[i][v]) begin
@@ -462,6 +465,7 @@ module alloc_env #(
     avoid_valid = '0;
     avoid_bank = '0;
     can_send = '0;
+    can_send_last = '0;
     col_free = '0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 4000;
 
