@@ -40,7 +40,7 @@ Cycle  Stage             Work
 =====  ================  ======================================================================================
 1      link in           receive register (cj_input_receive)
 2      buffer write      bank or bellow write, VC list append, head register load, route computation starts
-3      input pick        each input offers one VC to VC allocation and one to switch allocation, registered
+3      input pick        each input offers one VC to VC allocation and one with credit to switch allocation
 4      output pick       VC and switch grants, credit draw, column slot reservation
 5      buffer read       bank read, or forward from the bellow
 6      row bus           row bus, column buffer write
@@ -64,15 +64,31 @@ The cap comes from ``class_cap_global`` on a global port and from ``class_cap_lo
 ports. On terminal ports we use a fixed cap of (``eject_depth`` - 6) / 2 = 17 per class, which splits the
 ejection pool evenly, so each class has 20 slots of its own and at least one terminal credit loop (16 flits).
 
-The allocator sees ``can_send`` per output VC, taken from the credit manager's registers. The flags are
-computed so that every flagged VC can draw in the same cycle without overdrawing the pool or a class cap,
-so the pool check reserves room for all VCs that might draw together. The input port keeps the same
-reserved-plus-pool bookkeeping for its own buffer and asserts that no arrival breaks it.
+The credit manager flags each output VC that may send with ``can_send``, computed from its own registers.
+The switch allocator reads the flags at the input pick (cycle 3) and draws the credit at the switch grant
+(cycle 4). Reading them a cycle early keeps the credit lookup out of the row grant, which has to reach the
+draw, the crossbar and the input ports in the same cycle. The flags must therefore hold for a draw in the
+next cycle, while the draws of the current cycle are not counted yet. Every VC flagged in the previous cycle
+may be drawing now, so the credit manager counts each of them as one more flit outstanding. The flags are
+then set so that every flagged VC can draw on top of that without overdrawing the pool or a class cap. The
+pool check reserves room for all VCs that might draw together.
 
-The credit is drawn at the switch grant (cycle 4). A flit therefore enters a column buffer already owning its
-downstream slot, and column buffers always drain once the link is up and awake. The column slot itself is
-reserved at the same grant through ``col_free``. Credits come back one per cycle per port and are accepted
-while the port sleeps. While ``link_up`` is low the counts are held at zero used.
+For example, a VC with three flits outstanding holds its reserved slot and two pool slots. If it was flagged
+in the last cycle it is counted as four flits, or three pool slots, and it is flagged again only if the pool
+and its class cap have a fourth slot free for it. A VC with nothing outstanding counts as one flit once it has
+been flagged, so its next flit needs a pool slot, as it would after a draw. Streaming VCs lose nothing by
+this, because they do draw in every cycle. A VC that is flagged but not picked holds one slot it does not
+need, which matters only when the pool is nearly full. When no VC is turned away all flags are set, and the
+copy of the last flags then stays at all ones, so an idle output keeps its clock gate closed. The endpoint's
+injection credits use the same unit, but read the flags in the cycle of the draw (``CheckAhead`` off).
+
+The input port keeps the same reserved-plus-pool bookkeeping for its own buffer and asserts that no arrival
+breaks it.
+
+A flit enters a column buffer already owning its downstream slot, and column buffers always drain once the
+link is up and awake. The column slot itself is reserved at the switch grant through ``col_free``. Credits
+come back one per cycle per port and are accepted while the port sleeps. While ``link_up`` is low the counts
+are held at zero used.
 
 Input port and buffer
 ---------------------
@@ -210,13 +226,30 @@ equals.
 Input pick (cycle 3)
    Each input offers one head to VC allocation, chosen among VCs whose candidate is a head, not yet
    allocated, and whose output VC is neither held nor in flight. Each input also offers one VC to switch
-   allocation. Both picks are registered.
+   allocation, and only one whose output VC has ``can_send``. Both picks are registered.
 
 Output pick (cycle 4)
    Each output VC grants at most one head. For the switch, each (row, output) picks one of the row's four
-   inputs. A grant is final only if the output VC has ``can_send``, the column buffer of (row, output) has a
-   free slot and the flit's bank is not avoided. A speculative switch grant is final only if VC allocation
-   granted that same head in the same cycle.
+   inputs. A grant is final only if the column buffer of (row, output) has a free slot and the flit's bank
+   is not avoided. A speculative switch grant is final only if VC allocation granted that same head in the
+   same cycle.
+
+The output pick does not read the candidates. The input pick registers the front flit of the VC it picks and
+the flit behind it. In cycle 4 the front is the first of them, or the second if the switch granted that VC in
+the cycle of the pick. The second flit is shown only within a packet, so a VC whose tail was just granted has
+nothing to send until the next pick. Assertions compare this front with the input port's candidate on every
+request.
+
+Each row member asks for one output only, so the row is settled per member. A member wins when no other
+member asking for the same output goes ahead of it by speculation flag, rank, and then that output's round
+robin. All of this comes from the pick registers, so it is ready early in cycle 4, and the column and bank
+checks enter only the last gates. A winner whose bank is avoided is not granted, and its output stays unused
+in that cycle. Avoids are rare, so we take that loss to keep the late bank check out of the row order. The
+input pick orders its six VCs in the same way.
+
+The output pick does not look at ``held`` again. A speculative head whose output VC was taken since its
+offer can still bid, but its grant can't stand, because VC allocation never grants a held output VC. It can
+win the row only against other speculative requests.
 
 An output VC stays held from its VC grant until the final switch grant of its tail. A head whose output VC
 is held is never offered, neither to VC allocation nor speculatively to the switch. Here is why. Inputs 4 and

@@ -25,13 +25,16 @@ input_port       cj_input_port                    per-VC order and packet integr
                                                   disabled ports, discard while link is down, poisoned tails, bank
                                                   stress with one VC blocked and another streaming
 alloc            cj_vc_alloc, cj_switch_alloc     one grant per output VC and per (row, output), no grant without
-                                                  credit, column slot or against avoid, held VCs never offered,
-                                                  the row-starvation case of the design review, liveness bound
+                                                  a credit flag in the cycle before, column slot or against avoid,
+                                                  held VCs never offered, the row-starvation case of the design
+                                                  review, liveness bound
 crossbar         cj_crossbar                      flits leave each output in grant order, nothing lost or
                                                   duplicated, column buffers never overflow
 credit_mgr       cj_credit_mgr                    counts stay between 0 and B, several draws in one cycle never
                                                   overdraw, class caps, credits while asleep, hold at initial
                                                   counts while link is down
+credit_ahead     cj_credit_mgr (``CheckAhead``)   as credit_mgr, with every draw made from the flags of the cycle
+                                                  before, as the router's switch allocator draws
 ugal             cj_ugal, cj_progressive,         every estimate against the formula two cycles later, saturation
                  cj_ep_route                      and penalty, each re-evaluation (candidate, tie, divert) and each
                                                   source decision (mode, same group, N < 3, drops, UGAL-L compare,
