@@ -242,10 +242,9 @@ request.
 
 Each row member asks for one output only, so the row is settled per member. A member wins when no other
 member asking for the same output goes ahead of it by speculation flag, rank, and then that output's round
-robin. All of this comes from the pick registers, so it is ready early in cycle 4, and the column and bank
-checks enter only the last gates. A winner whose bank is avoided is not granted, and its output stays unused
-in that cycle. Avoids are rare, so we take that loss to keep the late bank check out of the row order. The
-input pick orders its six VCs in the same way.
+robin. Which members could block each other comes from the pick registers alone, so it is ready early in
+cycle 4. The bank checks then only drop blockers that may not read, and the column check enters the last
+gate. The input pick orders its six VCs in the same way.
 
 The output pick does not look at ``held`` again. A speculative head whose output VC was taken since its
 offer can still bid, but its grant can't stand, because VC allocation never grants a held output VC. It can

@@ -120,18 +120,22 @@ module cj_switch_alloc #(
 
     // Every member asks for one output only, so we settle the row per member. Member j
     // blocks k when it asks for the same output and goes ahead on a larger key, or on an
-    // equal key when it comes first in that output's round-robin order. All of this comes
-    // from registers.
+    // equal key when it comes first in that output's round-robin order. The blockers come
+    // from registers, and only the late bank checks are applied to them.
     logic [ NumPorts-1:0][Subswitch-1:0] turn;
     logic [Subswitch-1:0]                winner;
+    logic [Subswitch-1:0]                row_avoided;
 
     for (genvar k = 0; k < Subswitch; k++) begin : g_winner
       localparam int unsigned Input = r * Subswitch + k;
 
       logic [Subswitch-1:0] first;
-      logic [Subswitch-1:0] blockers;
+      // Kept as nets of their own, so that abc does not fold the late bank checks into the
+      // blocker logic
+      (* keep *) logic [Subswitch-1:0] blockers;
 
       assign first = turn[pick_port[Input][PortIndexWidth-1:0]];
+      assign row_avoided[k] = avoided[Input];
 
       for (genvar j = 0; j < Subswitch; j++) begin : g_other
         localparam int unsigned Other = r * Subswitch + j;
@@ -146,7 +150,7 @@ module cj_switch_alloc #(
         end
       end
 
-      assign winner[k] = eligible[Input] && blockers == '0;
+      assign winner[k] = request[Input] && (blockers & ~row_avoided) == '0;
     end
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
@@ -157,9 +161,6 @@ module cj_switch_alloc #(
 
       assign turn[o] = first_q;
 
-      // A winner that may not read its bank in the next cycle is not granted, and the output
-      // stays unused for that cycle. Avoids are rare, and keeping the late bank check out of
-      // the row order is what lets the grant meet the cycle.
       for (genvar k = 0; k < Subswitch; k++) begin : g_member
         localparam int unsigned Input = r * Subswitch + k;
 
