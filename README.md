@@ -33,7 +33,7 @@ runs at the product size, and 19 of its 26 scenarios pass (see the known issues)
 | Common cells | cj_pkg, cj_sram_sp, cj_rf_1r1w, cj_clock_gate, cj_reset_sync, cj_fifo, cj_skid, cj_rr_arb, cj_age_arb, cj_epoch_count | common_fifo, common_skid, common_arb, common_mem |
 | Input port | cj_input_port, cj_input_receive, cj_input_list, cj_slot_pool, cj_bellow_mem, cj_route_compute | input_port, bellow_mem, router_level |
 | Allocators | cj_vc_alloc, cj_switch_alloc, cj_sa_input_pick | alloc, alloc_full |
-| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, router_smoke, router_level, router_full |
+| Crossbar and outputs | cj_crossbar, cj_xbar_output, cj_column_buffer, cj_credit_mgr, cj_link_guard, cj_output_port, cj_power_mgr, cj_router | crossbar, crossbar_full, credit_mgr, credit_ahead, router_smoke, router_level, router_full |
 | Adaptive routing | cj_ugal, cj_progressive, cj_ep_route | ugal, ep_route, router_level |
 | Endpoint | cj_endpoint, cj_ep_initiator, cj_ep_request, cj_ep_split, cj_ep_track, cj_ep_check, cj_ep_lines, cj_ep_reorder, cj_ep_ring, cj_ep_target, cj_ep_netif, cj_ep_inject, cj_ep_eject | track_reorder, ep_target_netif, netif_age, endpoint_level, endpoint_power |
 | Top | cj_dfr, cj_regs, cj_regs_counters, cj_event_counter, cj_loopback | regs, loopback, group_level |
@@ -135,8 +135,8 @@ say which paths are of that kind.
 | Accepted throughput, uniform random, Valiant | at least 75% | 24.4% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
 | Accepted throughput, uniform random, UGAL-L | at least 75% | 49.5% (missed) | `make test TESTS=group_level` (uniform +mode=2) |
 | Accepted throughput, uniform random, progressive | at least 75% | 49.8% (missed) | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 71.3% (missed) | `make test TESTS=router_level` (throughput scenario, 8-port build) |
-| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 56.1% (missed) | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
+| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 70.2% (missed). Over four seeds (22, 101, 202, 303) 70.2% to 71.4%, against 70.8% to 71.3% before the credit check moved to the input pick | `make test TESTS=router_level` (throughput scenario, 8-port build), other seeds by calling its binary |
+| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 55.6% (missed). Over four seeds (23, 102, 203, 304) 55.0% to 55.9%, against 55.6% to 55.7% before the credit check moved to the input pick | `make test TESTS=router_level` (throughput scenario with +vcs=09), other seeds by calling its binary |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 19.6% (missed) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
@@ -147,8 +147,9 @@ say which paths are of that kind.
 | Setup slack at the slow corner, cj_router of main, unbuffered mapping (3,734,460 cells, 708,756 µm²) | no negative slack at 2,604 ps | WNS -7,791 ps, TNS -930,784,960 ps, see the known issues | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` on main, timed again alone because the first OpenSTA run ran out of memory |
 | Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets. Before the event outputs were registered, WNS was -207 ps (DECERR, TIMEOUT and LATE) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, cj_vc_alloc alone (103,859 cells, 11,496 µm²) | no negative slack at 2,604 ps | worst register to register -201 ps (-587 ps before the one-hot acquire). WNS -1,188 ps, TNS -319,252 ps, led by offer registers to `va_grant_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_switch_alloc alone (143,669 cells, 14,977 µm²) | no negative slack at 2,604 ps | WNS -1,218 ps (-1,706 ps before the row key compare), TNS -1,808,584 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
+| Setup slack, cj_switch_alloc alone (125,092 cells, 13,290 µm²) | no negative slack at 2,604 ps | WNS -71 ps, TNS -9,461 ps, on pass-through paths to `draw_o`, `release_o` and `sa_grant_o`: -71 ps from `avoid_bank_i`, -44 ps from `va_grant_i` and -32 ps from `avoid_valid_i`. `can_send_i` reaches the pick registers with 247 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f`, the figures per start point from OpenSTA queries on its netlist |
+| Setup slack, cj_sa_input_pick alone (2,976 cells, 307 µm²) | no negative slack at 2,604 ps | met, worst slack +678 ps from `cand_i` to the pick registers (-207 ps before the VC order was taken from registers and the pick from one-hot selects) | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
+| Setup slack, cj_credit_mgr alone (1,161 cells, 140 µm²) | no negative slack at 2,604 ps | WNS -217 ps, TNS -802 ps, all from the configuration inputs `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. The version without the check-ahead mode measured -225 ps on the same paths | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
 | Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
 | Setup slack, cj_route_compute alone (6,301 cells, 620 µm²) | no negative slack at 2,604 ps | met, worst slack +549 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, the other 3 proved equivalent (next row) | `make mutants` |
@@ -201,7 +202,7 @@ weakness found while testing.
   memories are always ready and the remote groups return a credit every cycle, so the models do not limit them.
 - One router alone saturates below the throughput target, because of head-of-line blocking in the per-VC
   input queues. router_level's throughput scenario (all eight ports at full rate, outputs drawn evenly, links
-  that never hold back) accepts 0.713 flits per port per cycle when packets use all six VCs and 0.561 when
+  that never hold back) accepts 0.702 flits per port per cycle when packets use all six VCs and 0.556 when
   they use one VC per class (`+vcs=09`), which is how minimal routing loads the group's links. Both runs are
   listed in `dv/expected_fail.txt`. With a single VC it accepts 0.401, and probes in a trial build showed each
   output VC held in only 16% to 19% of cycles while 0.8 heads on average waited at the front of an input for
@@ -232,13 +233,22 @@ weakness found while testing.
   12 GB for that netlist.
 - The router's allocation stage fails when its units are timed alone. In cj_vc_alloc the output pick misses
   by 201 ps from the offer registers, and its grant reaches `va_grant_o` 1,188 ps late against the unit
-  budget, on its way into the switch grant. In cj_switch_alloc the path from `can_send_i` through the row grant
-  to the credit draw misses by 1,218 ps against the 520 ps that a pass-through path gets alone. Two attempts
-  were made on each path. Finding the largest age key from one-hot codes made the VC path worse (-634 ps
-  against -537 ps) and was taken back, while selecting the acquired output VC from the one-hot grant took its
-  worst register-to-register slack from -587 ps to -201 ps. Comparing the row members' keys once per row took
-  the switch path from -1,706 ps to -1,218 ps. What is left needs a pipeline change to the allocation stages,
-  for example a registered credit draw, which has not been made.
+  budget, on its way into the switch grant. Two attempts were made on the VC path. Finding the largest age
+  key from one-hot codes made it worse (-634 ps against -537 ps) and was taken back, while selecting the
+  acquired output VC from the one-hot grant took its worst register-to-register slack from -587 ps to -201 ps.
+- cj_switch_alloc alone misses by 71 ps from the bank check (`avoid_bank_i`, `avoid_valid_i`) and by 44 ps on
+  the VC grant's way through the speculative check (`va_grant_i`), both to `draw_o`, `release_o` and
+  `sa_grant_o`. These are pass-through paths, which get 520 ps alone. The speculative check was not changed.
+  The credit path meets. Comparing the row members' keys once per row took the worst slack from -1,706 ps to
+  -1,218 ps (`can_send_i`), checking credits at the input pick to -261 ps (`cand_i`), predicting the front
+  flit at the pick to -174 ps (`avoid_bank_i`), and keeping the blockers of each row member apart from the
+  bank check to -71 ps. Applying the bank check only after the row order reached -41 ps, but a winner whose
+  bank was avoided then left its output unused, which cost about 1% of router_level's throughput (0.701 to
+  0.707 against 0.708 to 0.713 on four seeds), so it was taken back. What is left ends in an OR over the 32
+  outputs or inputs of the per-output grants.
+- cj_credit_mgr alone misses by 217 ps from `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. These
+  inputs are per-port configuration, taken from the cj_regs flops through the role select in cj_router, so the
+  unit budget of 1,042 ps outside overstates them. The paths were not changed.
 - abc maps each module on its own, so a register that fans out into many child instances is not buffered
   across the boundary. The unit figures include such delays, which a flow with buffer repair would remove.
 - A unit timed alone gives every other port 40% of the cycle outside it. The column drain through the link
@@ -270,6 +280,10 @@ weakness found while testing.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
+- The router's credit managers count every VC they flagged in the previous cycle as drawing, because the switch
+  allocator reads the flags a cycle before the draw. A VC that is flagged but not picked holds one pool slot it
+  does not use for that cycle. With a class cap below 3 or a downstream buffer below 12 flits, an idle port's
+  flags alternate and keep its output clock gate open. No test runs such a configuration.
 - No test sends a flit that breaks the upstream credit rule, so the input port's credit-rule assertion has
   never been seen to fire.
 - The input port unit test sends heads without the progressive mark, because its model does not follow the
