@@ -49,6 +49,7 @@ module cj_router #(
   in_grant_t   [  NumPorts-1:0]                va_grant;
   in_grant_t   [  NumPorts-1:0]                sa_grant;
   logic        [  NumPorts-1:0][   NumVcs-1:0] held;
+  vc_cand_t    [  NumPorts-1:0][   NumVcs-1:0] sa_cand;
   logic        [  NumPorts-1:0][   NumVcs-1:0] release_vc;
   logic        [  NumPorts-1:0]                request_port;
   logic        [  NumPorts-1:0][   NumVcs-1:0] can_send;
@@ -157,12 +158,24 @@ module cj_router #(
       .slice_active_o(va_active)
   );
 
+  // The VC grant reaches the input port a cycle after the output pick, and the head's
+  // allocated flag one cycle later still. The switch allocator sees the head as allocated
+  // from the grant on, which confirms a speculative pick and lets the head request normally.
+  always_comb begin
+    sa_cand = cand;
+    for (int i = 0; i < NumPorts; i++) begin
+      if (va_grant[i].valid) begin
+        sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+      end
+    end
+  end
+
   cj_switch_alloc #(
       .Cfg(Cfg)
   ) u_switch_alloc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cand_i        (cand),
+      .cand_i        (sa_cand),
       .avoid_valid_i (avoid_valid),
       .avoid_bank_i  (avoid_bank),
       .can_send_i    (can_send),

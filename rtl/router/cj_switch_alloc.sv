@@ -3,7 +3,7 @@
 // four inputs grants every output to at most one of its inputs, non-speculative
 // first, then by rank and round robin, and only with a credit, a column slot and
 // a bank the input port can read. A speculative grant stands only when VC
-// allocation grants the same head in that cycle.
+// allocation granted the same head in the cycle before.
 module cj_switch_alloc #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -79,9 +79,11 @@ module cj_switch_alloc #(
     assign port = pick_port[i][PortIndexWidth-1:0];
     assign target_ok = 32'(pick_port[i]) < NumPorts && 32'(pick_out_vc[i]) < NumVcs;
 
+    // A speculative pick is confirmed by the registered VC grant, which the router folds into
+    // the allocated flag of the head in the cycle after the VC output pick.
     always_comb begin
       if (pick_spec[i]) begin
-        flit_ok = front[i].valid && front[i].head && !front[i].allocated && !held_i[port][pick_out_vc[i]];
+        flit_ok = front[i].valid && front[i].head && front[i].allocated;
       end else begin
         flit_ok = front[i].valid && front[i].allocated;
       end
@@ -123,8 +125,7 @@ module cj_switch_alloc #(
 
         assign row_request[k] = request[Input] && pick_port[Input] == PortWidth'(o);
         assign oldest[k] = row_request[k] && (row_request & beats[k]) == '0;
-        assign final_grant[r][o][k] = row_grant[k]
-            && (!pick_spec[Input] || (va_grant_i[Input].valid && va_grant_i[Input].vc == pick_vc[Input]));
+        assign final_grant[r][o][k] = row_grant[k];
       end
 
       cj_rr_arb #(

@@ -36,6 +36,7 @@ module alloc_env #(
 
   // DUT connections
   vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] cand;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] sa_cand;
   logic        [NumPorts-1:0]               avoid_valid;
   logic        [NumPorts-1:0]               avoid_bank;
   logic        [NumPorts-1:0][  NumVcs-1:0] can_send;
@@ -80,12 +81,20 @@ module alloc_env #(
       .slice_active_o(va_active)
   );
 
+  // As in the router, the switch allocator sees a head as allocated from its registered VC grant on
+  always_comb begin
+    sa_cand = cand;
+    for (int i = 0; i < NumPorts; i++) begin
+      if (va_grant[i].valid) sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+    end
+  end
+
   cj_switch_alloc #(
       .Cfg(Cfg)
   ) u_switch_alloc (
       .clk_i        (clk_i),
       .rst_ni       (dut_rst_n),
-      .cand_i       (cand),
+      .cand_i       (sa_cand),
       .avoid_valid_i(avoid_valid),
       .avoid_bank_i (avoid_bank),
       .can_send_i   (can_send),
@@ -232,13 +241,13 @@ module alloc_env #(
     xbar_grant_t expect_xbar  [ NumRows] [NumPorts];
     int          expect_draw  [NumPorts] [  NumVcs];
     bit          sa_to        [NumPorts] [  NumVcs];
+    bit          acquired     [NumPorts] [  NumVcs];
 
     foreach (va_per_output[o]) va_per_output[o] = 0;
     for (int o = 0; o < NumPorts; o++) begin
       for (int v = 0; v < NumVcs; v++) begin
         expect_draw[o][v] = 0;
-        if (held[o][v] !== (owner[o][v] >= 0))
-          fail($sformatf("held (%0d,%0d) is %0b", o, v, held[o][v]));
+        acquired[o][v] = 0;
       end
     end
     for (int r = 0; r < NumRows; r++) begin
@@ -283,8 +292,17 @@ module alloc_env #(
           if (va_per_output[front.port] > 1)
             fail($sformatf("two VA grants for output %0d", front.port));
           va_to[i][v] = 1;
+          acquired[front.port][front.out_vc] = 1;
           if (front.packet == dr9_head_packet) dr9_head_va_cycle = cycle;
         end
+      end
+    end
+
+    // The VC grant is registered, so the output VC shows as held in the cycle it is reported
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (held[o][v] !== (owner[o][v] >= 0 || acquired[o][v]))
+          fail($sformatf("held (%0d,%0d) is %0b", o, v, held[o][v]));
       end
     end
 
