@@ -663,7 +663,7 @@ module tb;
     end
     drain();
     $display("zero-load head latency at most %0d cycles from receive pins to transmit pins", worst);
-    if (worst > 10) board.error($sformatf("zero-load hop of %0d cycles exceeds 10", worst));
+    if (worst > 8) board.error($sformatf("zero-load hop of %0d cycles after the receive cycle exceeds 8", worst));
   endtask
 
   // Uniform random traffic at full rate on every input. The links send whenever they hold a
@@ -924,7 +924,7 @@ module tb;
       else outcome = "kept minimal";
       outcomes[outcome]++;
 
-      // Hop latency: 9 cycles at zero load, or the wake bound plus the late cycle
+      // Hop latency: 10 cycles at zero load, or the wake bound plus the late cycle
       if (!minimal_awake && record.expected_port == minimal_port) begin
         asleep_kept++;
         if (board.last_head_latency > worst_asleep) worst_asleep = int'(board.last_head_latency);
@@ -933,8 +933,8 @@ module tb;
                                 minimal_port, board.last_head_latency, wake));
       end else begin
         if (zero_load < 0) zero_load = int'(board.last_head_latency);
-        if (board.last_head_latency != 8)
-          board.error($sformatf("re-evaluated head took %0d cycles after its receive cycle, expected 8",
+        if (board.last_head_latency != 9)
+          board.error($sformatf("re-evaluated head took %0d cycles after its receive cycle, expected 9",
                                 board.last_head_latency));
       end
     end

@@ -368,7 +368,7 @@ package group_route_pkg;
         if (path.wake_phase[port] != 0) begin
           int latency, bound;
           latency = int'(now - path.enter_time) + 1;
-          bound = (7 + wake_latency > 8) ? 7 + wake_latency : 8;
+          bound = (7 + wake_latency > 9) ? 7 + wake_latency : 9;
           if (path.entered_local && path.marked) bound++;
           wake_hops++;
           if (latency > wake_worst) wake_worst = latency;

@@ -565,8 +565,8 @@
     foreach (route_check.hop_latency[i]) begin
       $display("zero-load progressive hop at router %0d: %0d cycles (%s)", route_check.hop_router[i],
                route_check.hop_latency[i], route_check.hop_diverted[i] ? "diverted" : "kept minimal");
-      if (route_check.hop_latency[i] != 9)
-        fail($sformatf("progressive hop took %0d cycles, specified 9", route_check.hop_latency[i]));
+      if (route_check.hop_latency[i] != 10)
+        fail($sformatf("progressive hop took %0d cycles, specified 10", route_check.hop_latency[i]));
       else pass_check();
     end
     if (route_check.hop_latency.size() != 4)

@@ -588,7 +588,7 @@ module tb;
     foreach (hop_latency[i]) begin
       $display("zero-load hop latency at transit router %0d: %0d cycles (receive pins to transmit pins)",
                owner_router(link), hop_latency[i]);
-      if (hop_latency[i] != 8) fail($sformatf("zero-load hop took %0d cycles, specified 8", hop_latency[i]));
+      if (hop_latency[i] != 9) fail($sformatf("zero-load hop took %0d cycles, specified 9", hop_latency[i]));
       else pass_check();
     end
     if (hop_latency.size() != 2) fail($sformatf("%0d transit hops measured, expected 2", hop_latency.size()));

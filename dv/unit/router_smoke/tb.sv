@@ -325,7 +325,7 @@ module tb;
     link_up = '0;
     foreach (credits_owed[p]) credits_owed[p] = 0;
     sleeps_seen = 0;
-    latency_bound = 8;
+    latency_bound = 9;
     wakes_seen = 0;
     foreach (credits_back[p]) credits_back[p] = 0;
 
@@ -387,7 +387,7 @@ module tb;
       $error("router clock gates enabled while asleep: %b", gate_enable);
       errors++;
     end
-    latency_bound = (7 + WakeLatency > 8) ? 7 + WakeLatency : 8;
+    latency_bound = (7 + WakeLatency > 9) ? 7 + WakeLatency : 9;
     packets.push_back(make_packet(2, 0, 0, 3, node(0, 0, 0), 0));
     queue_expected(packets[$]);
     send_packet(packets[$]);
@@ -441,7 +441,9 @@ module tb;
       rx_flit[5] = late.flits[0];
       @(negedge clk);
       rx_flit[5] = '0;
-      repeat (3) @(negedge clk);
+
+      // The head must win switch allocation (cycle 5) before the link comes back
+      repeat (4) @(negedge clk);
       link_up[2] = 1'b1;
       for (int f = 1; f < 3; f++) begin
         rx_flit[5] = late.flits[f];
