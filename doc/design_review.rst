@@ -109,7 +109,7 @@ covers it yet.
        check, about 3.5 ns against 2.6 ns. Moving route computation and UGAL into the terminal input made the
        source router 10 to 11 cycles.
      - Allocation is two registered stages. The endpoint makes the source route and UGAL decision before
-       injection. A hop is 8 cycles, 9 with a progressive re-evaluation.
+       injection. A hop is 9 cycles, 10 with a progressive re-evaluation, because the VC grant is registered.
      - router_level (latency and progressive scenarios), group_level (zeroload scenario, the re-evaluated hop).
        The timing run at the slow corner has not been made.
    * - D13

@@ -400,10 +400,10 @@ Latency and wake
 ----------------
 
 At zero load, a head on the receive pins of a link port in cycle 1 is on the transmit pins of its output in
-cycle 8. If the output's sleep acknowledge is high when the head arrives, the head is on the transmit pins no
-later than cycle 7 + ``WAKE_LATENCY``, or cycle 8 if that is later, as long as the link layer keeps to its
+cycle 9. If the output's sleep acknowledge is high when the head arrives, the head is on the transmit pins no
+later than cycle 7 + ``WAKE_LATENCY``, or cycle 9 if that is later, as long as the link layer keeps to its
 wake bound. A head whose route computation starts one cycle late (see `Progressive re-evaluation`_) adds that
-cycle to both bounds, so a re-evaluated head leaves in cycle 9 at zero load.
+cycle to both bounds, so a re-evaluated head leaves in cycle 10 at zero load.
 
 Idle power
 ----------

@@ -33,25 +33,28 @@ specification, so the router does not treat the endpoints or the loopback specia
 Pipeline
 --------
 
-Cycle 1 is the head on the receive pins. On a minimal hop at zero load it is on the transmit pins in cycle 8.
+Cycle 1 is the head on the receive pins. On a minimal hop at zero load it is on the transmit pins in cycle 9.
 
 =====  ================  ======================================================================================
 Cycle  Stage             Work
 =====  ================  ======================================================================================
 1      link in           receive register (cj_input_receive)
 2      buffer write      bank or bellow write, VC list append, head register load, route computation starts
-3      input pick        each input offers one VC to VC allocation and one to switch allocation, registered
-4      output pick       VC and switch grants, credit draw, column slot reservation
-5      buffer read       bank read, or forward from the bellow
-6      row bus           row bus, column buffer write
-7      column            column arbitration and read
-8      link out          transmit register (cj_output_port)
+3      VC input pick     each input offers one head to VC allocation, registered
+4      VC output pick    VC grant, registered. The switch input pick takes the offered head speculatively
+5      switch pick       switch grant, confirmed by the registered VC grant, credit draw, column slot reservation
+6      buffer read       bank read, or forward from the bellow
+7      row bus           row bus, column buffer write
+8      column            column arbitration and read
+9      link out          transmit register (cj_output_port)
 =====  ================  ======================================================================================
 
-Route computation has two stages and its result is needed only when the head leaves in cycle 5, so it is
-off the critical path. A router that re-evaluates a progressive packet adds one cycle (see `Adaptive
-routing`_). The source router costs no more than a transit router, because the endpoint makes the route and
-UGAL decision before injection and hands over every head with its port already known.
+Body flits skip the VC stages. Their packet already owns its output VC, so they go straight to the switch
+input pick and are granted in the cycle after it. Route computation has two stages and its result is needed
+only when the head leaves in cycle 6, so it is off the critical path. A router that re-evaluates a
+progressive packet adds one cycle (see `Adaptive routing`_). The source router costs no more than a transit
+router, because the endpoint makes the route and UGAL decision before injection and hands over every head
+with its port already known.
 
 Flow control
 ------------
@@ -69,7 +72,7 @@ computed so that every flagged VC can draw in the same cycle without overdrawing
 so the pool check reserves room for all VCs that might draw together. The input port keeps the same
 reserved-plus-pool bookkeeping for its own buffer and asserts that no arrival breaks it.
 
-The credit is drawn at the switch grant (cycle 4). A flit therefore enters a column buffer already owning its
+The credit is drawn at the switch grant (cycle 5). A flit therefore enters a column buffer already owning its
 downstream slot, and column buffers always drain once the link is up and awake. The column slot itself is
 reserved at the same grant through ``col_free``. Credits come back one per cycle per port and are accepted
 while the port sleeps. While ``link_up`` is low the counts are held at zero used.
@@ -202,27 +205,50 @@ except on the source router's hop from a terminal to a local port.
 Allocation
 ----------
 
-VC and switch allocation are separable and input first, in two registered stages. Every stage puts
-non-speculative requests (flits of packets that already own their output VC) ahead of speculative ones
-(heads asking for VC allocation in the same cycle), then age rank, then round robin. Age only decides among
-equals.
+VC and switch allocation are separable and input first. Each has an input pick and an output pick, and
+every pick is registered. The switch stages put non-speculative requests (flits of packets that already own
+their output VC) ahead of speculative ones (heads whose VC allocation is under way), then age rank, then
+round robin. Age only decides among equals.
 
-Input pick (cycle 3)
-   Each input offers one head to VC allocation, chosen among VCs whose candidate is a head, not yet
-   allocated, and whose output VC is neither held nor in flight. Each input also offers one VC to switch
-   allocation. Both picks are registered.
+VC allocation (cycles 3 and 4)
+   In the input pick each input offers one head, chosen among VCs whose candidate is a head, not yet
+   allocated and whose output VC is neither held nor in flight, oldest first. In the output pick each
+   output port grants the oldest head naming it, with round robin among equals. The output VC is marked held
+   at the end of that cycle, and the grant itself is registered and reaches the input port and the switch
+   allocator in the next cycle (``va_grant_o``).
 
-Output pick (cycle 4)
-   Each output VC grants at most one head. For the switch, each (row, output) picks one of the row's four
-   inputs. A grant is final only if the output VC has ``can_send``, the column buffer of (row, output) has a
-   free slot and the flit's bank is not avoided. A speculative switch grant is final only if VC allocation
-   granted that same head in the same cycle.
+Switch allocation (two cycles)
+   Each input picks one VC: an urgent VC first, then a VC that owns its output VC, then, speculatively, the
+   head whose VC output pick runs in that same cycle (``va_offer_o``). In the next cycle each (row, output)
+   picks one of the row's four inputs. A grant is final only if the output VC has ``can_send``, the column
+   buffer of (row, output) has a free slot and the flit's bank is not avoided. A speculative pick requests
+   only if the registered VC grant names its head.
+
+The router folds the registered VC grant into the head's allocated flag toward the switch allocator. A
+speculative pick is therefore confirmed by the same flag as any other pick, and a granted head that lost
+its speculative chance requests normally in the next cycle.
+
+We confirm speculation one cycle after the VC grant rather than in the same cycle, because the VC grant
+comes out of a 32-way age pick and the same-cycle check put it in front of the switch grant and the credit
+draw. Dropping speculation instead, so that a head bids for the switch only once it owns its output VC,
+would cost every head two cycles (the grant register, then a non-speculative input pick). The latency
+requirement leaves room for one, which is what the later confirmation costs. A packet now waits two cycles
+on its VC between its predecessor's tail grant and its own head grant, where it used to wait one. Other VCs
+of the same input can use those cycles, so the cost in accepted throughput is small with all six VCs in use
+and larger with one VC per class (see the README's measured results).
+
+The VC output pick keeps the age rank of each offer as a thermometer code, set up in the input pick. Bit l
+is set when the rank is above l. A head is oldest at its output when no other request there has a bit set
+that its own code lacks. For example, with ranks 5 and 9 the code of the rank-9 head has bits 5 to 8 set
+where the rank-5 head has none, so only the rank-9 head survives. The target port and output VC are
+registered one-hot in the same way, so an offer whose output VC was taken in the previous cycle is dropped
+with a six-bit compare against the held flags of its output.
 
 An output VC stays held from its VC grant until the final switch grant of its tail. A head whose output VC
 is held is never offered, neither to VC allocation nor speculatively to the switch. Here is why. Inputs 4 and
 5 share row 1. Input 5's packet owns output VC (12, 0) and its body waits for the switch. Input 4 has an
 older head for (12, 0). If that head could bid speculatively, it would win the row stage on age every cycle
-and be cancelled by VC allocation every cycle, and input 5's body would never move.
+and be refused by VC allocation every cycle, and input 5's body would never move.
 
 A VC picked in cycle t is in flight in cycle t + 1. The input pick in t + 1 may then offer that VC's second
 flit (``second_*``), and it is cancelled if the first was not granted. A liveness assertion checks that an
@@ -232,7 +258,7 @@ Crossbar
 --------
 
 The crossbar is an 8 x 8 array of 4x4 subswitches. Row r holds inputs 4r to 4r + 3 and column c outputs 4c
-to 4c + 3. An input drives its row bus in cycle 6 and the flit is written into the column buffer of (row,
+to 4c + 3. An input drives its row bus in cycle 7 and the flit is written into the column buffer of (row,
 output), which holds ``column_depth`` (8) flits. Row bus and column registers load only on a grant.
 
 Each output numbers its grants in grant order, and several grants in one cycle are numbered in row order.

@@ -67,7 +67,7 @@ routing loads each link of the group.
 
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
-checks the port, VC and rewritten head, the hop latency (9 cycles, or the wake bound plus one for a sleeping
+checks the port, VC and rewritten head, the hop latency (10 cycles, or the wake bound plus one for a sleeping
 port) and the diversion events, and it ends with runs of back-to-back heads. Random runs with marked heads
 accept the minimal port or any eligible global port.
 
@@ -171,7 +171,7 @@ counters of the link ports are counted at the pins by the rule of the specificat
 Scenario       Stimulus
 =============  ==============================================================================================
 local          random bursts within the group
-remote         one read through a transit router at zero load (hop latency, specified 8 cycles pin to
+remote         one read through a transit router at zero load (hop latency, specified 9 cycles pin to
                pin), then mostly remote traffic with decode errors and memory errors, links sleeping
 loopback       bulk reads and writes to terminal 15 of the issuing router, each node holding more loopback
                flits in flight than port 31 can buffer
@@ -284,7 +284,7 @@ Run                                    Checks
 ``light``                              light UGAL-L traffic wakes fewer links with ``SLEEP_PENALTY`` 1023 than
                                        with 0. Both phases replay one schedule of bursts with the same masters,
                                        targets and directions
-``zeroload``                           a single marked head re-evaluated at router 1 leaves in cycle 9
+``zeroload``                           a single marked head re-evaluated at router 1 leaves in cycle 10
 ``wake``                               ``WAKE_LATENCY`` of 4, 16, 40 and 100 with cable delays of 1, 40, 200 and
                                        5 cycles. The link models take exactly the wake latency, and every head
                                        that meets its output in any phase of the handshake leaves by cycle
