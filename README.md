@@ -126,17 +126,17 @@ say which paths are of that kind.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Zero-load hop, receive pins to transmit pins | at most 10 cycles | 7 cycles after the receive cycle for all 15 hop types (8 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
-| Zero-load hop with a progressive re-evaluation | at most 10 cycles | 8 cycles after the receive cycle (9 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
-| Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
+| Zero-load hop, receive pins to transmit pins | at most 10 cycles | 8 cycles after the receive cycle for all 15 hop types (9 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
+| Zero-load hop with a progressive re-evaluation | at most 10 cycles | 9 cycles after the receive cycle (10 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
+| Re-evaluated head kept on its sleeping port | wake latency + 6 | 12 cycles at a wake latency of 10, 30 at 30 | `make test TESTS=router_level` (progressive scenario) |
 | Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 8 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
 | Accepted throughput, uniform random, minimal routing | at least 75% | 50.1% (missed) | `make test TESTS=group_level` (uniform +mode=0) |
 | Accepted throughput, uniform random, Valiant | at least 75% | 24.4% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
 | Accepted throughput, uniform random, UGAL-L | at least 75% | 49.5% (missed) | `make test TESTS=group_level` (uniform +mode=2) |
 | Accepted throughput, uniform random, progressive | at least 75% | 49.8% (missed) | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 71.3% (missed) | `make test TESTS=router_level` (throughput scenario, 8-port build) |
-| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 56.1% (missed) | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
+| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 69.7% (missed), 71.0% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario, 8-port build) |
+| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 50.1% (missed), 55.6% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 19.6% (missed) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
@@ -146,8 +146,8 @@ say which paths are of that kind.
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Setup slack at the slow corner, cj_router of main, unbuffered mapping (3,734,460 cells, 708,756 µm²) | no negative slack at 2,604 ps | WNS -7,791 ps, TNS -930,784,960 ps, see the known issues | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` on main, timed again alone because the first OpenSTA run ran out of memory |
 | Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets. Before the event outputs were registered, WNS was -207 ps (DECERR, TIMEOUT and LATE) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
-| Setup slack, cj_vc_alloc alone (103,859 cells, 11,496 µm²) | no negative slack at 2,604 ps | worst register to register -201 ps (-587 ps before the one-hot acquire). WNS -1,188 ps, TNS -319,252 ps, led by offer registers to `va_grant_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_switch_alloc alone (143,669 cells, 14,977 µm²) | no negative slack at 2,604 ps | WNS -1,218 ps (-1,706 ps before the row key compare), TNS -1,808,584 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_vc_alloc alone (128,877 cells, 15,023 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (was -201 ps), and `va_grant_o` leaves a flop. WNS -147 ps, TNS -2,220 ps (was -1,188 ps and -319,252 ps), all on the pass-through from `cand_i` to `request_port_o`, see the known issues | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_switch_alloc alone (134,197 cells, 13,956 µm²) | no negative slack at 2,604 ps | WNS -1,187 ps (-1,706 ps before the row key compare, -1,218 ps before the VC grant was registered), TNS -1,747,810 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
 | Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
 | Setup slack, cj_route_compute alone (6,301 cells, 620 µm²) | no negative slack at 2,604 ps | met, worst slack +549 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
@@ -201,11 +201,14 @@ weakness found while testing.
   memories are always ready and the remote groups return a credit every cycle, so the models do not limit them.
 - One router alone saturates below the throughput target, because of head-of-line blocking in the per-VC
   input queues. router_level's throughput scenario (all eight ports at full rate, outputs drawn evenly, links
-  that never hold back) accepts 0.713 flits per port per cycle when packets use all six VCs and 0.561 when
+  that never hold back) accepts 0.697 flits per port per cycle when packets use all six VCs and 0.501 when
   they use one VC per class (`+vcs=09`), which is how minimal routing loads the group's links. Both runs are
-  listed in `dv/expected_fail.txt`. With a single VC it accepts 0.401, and probes in a trial build showed each
-  output VC held in only 16% to 19% of cycles while 0.8 heads on average waited at the front of an input for
-  it. Every packet also pays the cycle between its predecessor's tail grant and its own VC allocation. Trial
+  listed in `dv/expected_fail.txt`. With a single VC it accepted 0.401 before the VC grant was registered, and
+  probes in a trial build showed each output VC held in only 16% to 19% of cycles while 0.8 heads on average
+  waited at the front of an input for it. Every packet also waits two cycles on its VC between its
+  predecessor's tail grant and its own head grant, because the switch confirms a speculative head one cycle
+  after the VC grant. That cycle took the figures down from 0.710 and 0.556 on the same seeds. With one VC
+  per class an input has only two VCs to fill the gap, so the loss is larger there. Trial
   builds that offered an ungranted head again, granted per output VC, steered the switch pick away from a
   refusing output, passed the VC grant straight into the switch pick or added a second switch pick per input
   measured 0.704 to 0.734 with all VCs and 0.562 to 0.574 with one VC per class, so allocator changes alone do
@@ -230,15 +233,16 @@ weakness found while testing.
   buffered. Its worst paths are single gates driving a few hundred loads (a 6.7 ns INVx1 in the slot-pool
   store of the deep input ports, -7,791 ps), so it says little about the logic depth. OpenSTA needed more than
   12 GB for that netlist.
-- The router's allocation stage fails when its units are timed alone. In cj_vc_alloc the output pick misses
-  by 201 ps from the offer registers, and its grant reaches `va_grant_o` 1,188 ps late against the unit
-  budget, on its way into the switch grant. In cj_switch_alloc the path from `can_send_i` through the row grant
-  to the credit draw misses by 1,218 ps against the 520 ps that a pass-through path gets alone. Two attempts
-  were made on each path. Finding the largest age key from one-hot codes made the VC path worse (-634 ps
-  against -537 ps) and was taken back, while selecting the acquired output VC from the one-hot grant took its
-  worst register-to-register slack from -587 ps to -201 ps. Comparing the row members' keys once per row took
-  the switch path from -1,706 ps to -1,218 ps. What is left needs a pipeline change to the allocation stages,
-  for example a registered credit draw, which has not been made.
+- In cj_switch_alloc the path from `can_send_i` through the row grant to the credit draw misses by 1,187 ps
+  against the 520 ps that a pass-through path gets alone. Two attempts were made on it. Comparing the row
+  members' keys once per row took it from -1,706 ps to -1,218 ps. Registering the VC grant, which then no
+  longer gates the row grant, brought it to -1,187 ps. What is left needs a pipeline change, for example a
+  registered credit draw, which has not been made.
+- cj_vc_alloc alone meets timing from its registers, but the pass-through from `cand_i` to `request_port_o`
+  (any candidate naming an output, which feeds that output's busy flag) takes 667 ps against the 520 ps a
+  pass-through gets alone, a slack of -147 ps (-203 ps before the input pick was rewritten). No attempt aimed
+  at it. In the router `cand_i` comes from input-port registers, so the path has to be timed across the two
+  units to know whether it fails.
 - abc maps each module on its own, so a register that fans out into many child instances is not buffered
   across the boundary. The unit figures include such delays, which a flow with buffer repair would remove.
 - A unit timed alone gives every other port 40% of the cycle outside it. The column drain through the link
