@@ -130,18 +130,18 @@ say which paths are of that kind.
 | Zero-load hop with a progressive re-evaluation | at most 10 cycles | 9 cycles after the receive cycle (10 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
 | Re-evaluated head kept on its sleeping port | wake latency + 6 | 12 cycles at a wake latency of 10, 30 at 30 | `make test TESTS=router_level` (progressive scenario) |
 | Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
-| Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 8 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
-| Accepted throughput, uniform random, minimal routing | at least 75% | 50.1% (missed) | `make test TESTS=group_level` (uniform +mode=0) |
+| Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
+| Accepted throughput, uniform random, minimal routing | at least 75% | 42.4% (missed), 50.1% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=0) |
 | Accepted throughput, uniform random, Valiant | at least 75% | 24.4% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 49.5% (missed) | `make test TESTS=group_level` (uniform +mode=2) |
-| Accepted throughput, uniform random, progressive | at least 75% | 49.8% (missed) | `make test TESTS=group_level` (uniform +mode=3) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 41.0% (missed), 49.5% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, progressive | at least 75% | 42.4% (missed), 49.8% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=3) |
 | Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 69.7% (missed), 71.0% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario, 8-port build) |
 | Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 50.1% (missed), 55.6% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
-| Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
-| Accepted throughput, group shift, UGAL-L | at least 40% | 19.6% (missed) | `make test TESTS=group_level` (shift +mode=2) |
-| Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
-| Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the transmit pins no later than cycle 7 + wake latency | cycle wake latency + 7 at a latency of 4 with a one-cycle cable, + 4 or + 5 at latencies 16, 40 and 100 | `make test TESTS=group_level` (wake) |
-| Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 474 against 510 | `make test TESTS=group_level` (light) |
+| Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 10 cycles | `make test TESTS=group_level` (zeroload) |
+| Accepted throughput, group shift, UGAL-L | at least 40% | 19.6% (missed), not run again since the VC grant was registered | `make test TESTS=group_level` (shift +mode=2) |
+| Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3%, not run again since the VC grant was registered | `make test TESTS=group_level` (shift +mode=0) |
+| Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the transmit pins no later than cycle 7 + wake latency | cycle wake latency + 6 at a latency of 4 with a one-cycle cable, + 4 at 16 and 100, + 7 at 40 with a 200-cycle cable | `make test TESTS=group_level` (wake) |
+| Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 474 against 510, not run again since the VC grant was registered | `make test TESTS=group_level` (light) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Setup slack at the slow corner, cj_router of main, unbuffered mapping (3,734,460 cells, 708,756 µm²) | no negative slack at 2,604 ps | WNS -7,791 ps, TNS -930,784,960 ps, see the known issues | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` on main, timed again alone because the first OpenSTA run ran out of memory |
@@ -165,7 +165,8 @@ weakness found while testing.
 - The four-node group test (group_level) runs 26 scenarios on one group of four product-size cj_dfr nodes,
   with the reference model deciding every AXI response and a routing checker on every link. 19 pass, among
   them remote, overwrite, interleave, progressive, lastcredit, cancel, wake and light. The 7 runs listed in
-  `dv/expected_fail.txt` fail for the reasons below.
+  `dv/expected_fail.txt` fail for the reasons below. Since the VC grant was registered, only the remote,
+  zeroload, wake and uniform scenarios have been run again.
 - The quiet check (`+scenario=quiet`) now runs in the hierarchical build, with the probe counts and enable
   samples of each node brought out through `group_node` ports, and it finds enables that rise in its
   5,000-cycle window after traffic has stopped, every credit is home and every link sleeps. The output-port
@@ -189,16 +190,20 @@ weakness found while testing.
   of deciding by UGAL on their own link state, and responses to our clusters are routed by those models, so
   they never see our sleep penalty.
 - The worst head that found its link asleep in the wake scenario left in cycle wake latency + 7 at a wake
-  latency of 4 with a one-cycle cable, which is exactly the specification's bound. At latencies 16, 40 and 100
-  it left in cycle latency + 4 or + 5, and router_level measures latency + 3 after the receive cycle. The
-  extra cycles at the short latency have not been traced.
+  latency of 40 with a 200-cycle cable, which is exactly the specification's bound. At latencies 4, 16 and 100
+  it left in cycle latency + 6, + 4 and + 4, and router_level measures latency + 3 after the receive cycle.
+  Before the VC grant was registered the worst case was + 7 at latency 4. The extra cycles have not been
+  traced.
 
 ### Throughput and routing
 
-- The accepted-throughput targets are missed. Uniform random traffic in the group reaches 50.1% (minimal),
-  24.4% (Valiant), 49.5% (UGAL-L) and 49.8% (progressive) against 75%, and group shift under UGAL-L reaches
-  19.6% against 40%. These runs are listed in `dv/expected_fail.txt`. In these scenarios the masters and
-  memories are always ready and the remote groups return a credit every cycle, so the models do not limit them.
+- The accepted-throughput targets are missed. Uniform random traffic in the group reaches 42.4% (minimal),
+  24.4% (Valiant, not run again), 41.0% (UGAL-L) and 42.4% (progressive) against 75%, and group shift under
+  UGAL-L reached 19.6% against 40% before the VC grant was registered (not run again). Registering the VC
+  grant took the three uniform figures run again down from 50.1%, 49.5% and 49.8%, because every packet now
+  waits one more cycle on its VC and the group's links carry one VC per class. These runs are listed in
+  `dv/expected_fail.txt`. In these scenarios the masters and memories are always ready and the remote groups
+  return a credit every cycle, so the models do not limit them.
 - One router alone saturates below the throughput target, because of head-of-line blocking in the per-VC
   input queues. router_level's throughput scenario (all eight ports at full rate, outputs drawn evenly, links
   that never hold back) accepts 0.697 flits per port per cycle when packets use all six VCs and 0.501 when
