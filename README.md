@@ -132,7 +132,7 @@ say which paths are of that kind.
 | Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
 | Accepted throughput, uniform random, minimal routing | at least 75% | 42.4% (missed), 50.1% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | at least 75% | 24.4% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, Valiant | at least 75% | 22.6% (missed), 24.4% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=1) |
 | Accepted throughput, uniform random, UGAL-L | at least 75% | 41.0% (missed), 49.5% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=2) |
 | Accepted throughput, uniform random, progressive | at least 75% | 42.4% (missed), 49.8% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=3) |
 | Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 69.7% (missed), 71.0% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario, 8-port build) |
@@ -198,9 +198,9 @@ weakness found while testing.
 ### Throughput and routing
 
 - The accepted-throughput targets are missed. Uniform random traffic in the group reaches 42.4% (minimal),
-  24.4% (Valiant, not run again), 41.0% (UGAL-L) and 42.4% (progressive) against 75%, and group shift under
+  22.6% (Valiant), 41.0% (UGAL-L) and 42.4% (progressive) against 75%, and group shift under
   UGAL-L reached 19.6% against 40% before the VC grant was registered (not run again). Registering the VC
-  grant took the three uniform figures run again down from 50.1%, 49.5% and 49.8%, because every packet now
+  grant took the uniform figures down from 50.1%, 24.4%, 49.5% and 49.8%, because every packet now
   waits one more cycle on its VC and the group's links carry one VC per class. These runs are listed in
   `dv/expected_fail.txt`. In these scenarios the masters and memories are always ready and the remote groups
   return a credit every cycle, so the models do not limit them.
