@@ -52,7 +52,7 @@ module cj_vc_alloc #(
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       /* verilator lint_off UNUSEDSIGNAL */  // flit flags other than head do not concern VC allocation
-      vc_cand_t cand;
+      vc_cand_t                cand;
       /* verilator lint_on UNUSEDSIGNAL */
       logic     [NumPorts-1:0] held_here;
       logic                    target_ok;
