@@ -1,9 +1,11 @@
 // Speculative switch allocator, input first, in two registered stages.
+// Speculative switch allocator, input first, in two registered stages.
 // Each input registers one pick (cj_sa_input_pick), which already owns a credit.
 // In the next cycle each row of four inputs grants every output to at most one of
 // its inputs, non-speculative first, then by rank and round robin, and only with a
 // column slot and a bank the input port can read. A speculative grant stands only
-// when VC allocation grants the same head in that cycle.
+// when VC allocation granted the same head in the cycle before, which arrives here
+// as the registered VC grant.
 module cj_switch_alloc #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -85,8 +87,8 @@ module cj_switch_alloc #(
     assign target_ok = 32'(pick_port[i]) < NumPorts && 32'(pick_out_vc[i]) < NumVcs;
 
     // The credit and, for a speculative head, a free output VC were checked at the pick.
-    // A head whose output VC was taken since then can still bid, but VC allocation never
-    // grants a held output VC, so its grant cannot stand.
+    // The front flags are those of the pick, so a speculative head still shows as not
+    // allocated here, and the registered VC grant confirms it at the final grant.
     always_comb begin
       if (pick_spec[i]) begin
         flit_ok = front_valid[i] && front_head[i] && !front_allocated[i];
@@ -303,12 +305,12 @@ module cj_switch_alloc #(
         && front.bank == front_bank[i]);
     a_front_allocated :
     assert property (request[i] && !pick_spec[i] |-> front.allocated);
-    a_front_not_allocated :
-    assert property (granted[i] && pick_spec[i] |-> !front.allocated);
+    a_spec_confirmed :
+    assert property (granted[i] && pick_spec[i] |-> front.head && front.allocated);
     a_grant_needs_column :
     assert property (granted[i] |-> col_free_i[Row][pick_port[i][PortIndexWidth-1:0]]);
-    a_spec_output_free :
-    assert property (granted[i] && pick_spec[i] |-> !held_i[pick_port[i][PortIndexWidth-1:0]][pick_out_vc[i]]);
+    a_spec_output_held :
+    assert property (granted[i] && pick_spec[i] |-> held_i[pick_port[i][PortIndexWidth-1:0]][pick_out_vc[i]]);
     a_avoided_bank :
     assert property (granted[i] && avoid_valid_i[i] |-> front_bank[i] != avoid_bank_i[i]);
     a_spec_needs_va :

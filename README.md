@@ -152,6 +152,22 @@ say which paths are of that kind.
 | Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
 | Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the transmit pins no later than cycle 7 + wake latency | cycle wake latency + 7 at a latency of 4 with a one-cycle cable, + 4 or + 5 at latencies 16, 40 and 100 | `make test TESTS=group_level` (wake) |
 | Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 474 against 510 | `make test TESTS=group_level` (light) |
+| Zero-load hop, receive pins to transmit pins | at most 10 cycles | 8 cycles after the receive cycle for all 15 hop types (9 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
+| Zero-load hop with a progressive re-evaluation | at most 10 cycles | 9 cycles after the receive cycle (10 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
+| Re-evaluated head kept on its sleeping port | wake latency + 6 | 12 cycles at a wake latency of 10, 30 at 30 | `make test TESTS=router_level` (progressive scenario) |
+| Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
+| Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
+| Accepted throughput, uniform random, minimal routing | at least 75% | 42.4% (missed), 50.1% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=0) |
+| Accepted throughput, uniform random, Valiant | at least 75% | 22.6% (missed), 24.4% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 41.0% (missed), 49.5% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, progressive | at least 75% | 42.4% (missed), 49.8% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=3) |
+| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 69.7% (missed), 71.0% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario, 8-port build) |
+| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 50.1% (missed), 55.6% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
+| Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 10 cycles | `make test TESTS=group_level` (zeroload) |
+| Accepted throughput, group shift, UGAL-L | at least 40% | 19.6% (missed), not run again since the VC grant was registered | `make test TESTS=group_level` (shift +mode=2) |
+| Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3%, not run again since the VC grant was registered | `make test TESTS=group_level` (shift +mode=0) |
+| Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the transmit pins no later than cycle 7 + wake latency | cycle wake latency + 6 at a latency of 4 with a one-cycle cable, + 4 at 16 and 100, + 7 at 40 with a 200-cycle cable | `make test TESTS=group_level` (wake) |
+| Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 474 against 510, not run again since the VC grant was registered | `make test TESTS=group_level` (light) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Setup slack at the slow corner, cj_router (4,212,538 cells, 746,519 µm²) | no negative slack at 2,604 ps | WNS -1,510 ps, TNS -31,252,676 ps, 33,405 of 760,964 endpoints failing, all behind the credit managers' `can_send` and switch allocation (see the known issues). Before the epoch count and input list changes: WNS -2,477 ps, TNS -58,916,096 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
@@ -160,6 +176,9 @@ say which paths are of that kind.
 | Setup slack, cj_switch_alloc alone (125,092 cells, 13,290 µm²) | no negative slack at 2,604 ps | WNS -71 ps, TNS -9,461 ps, on pass-through paths to `draw_o`, `release_o` and `sa_grant_o`: -71 ps from `avoid_bank_i`, -44 ps from `va_grant_i` and -32 ps from `avoid_valid_i`. `can_send_i` reaches the pick registers with 247 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f`, the figures per start point from OpenSTA queries on its netlist |
 | Setup slack, cj_sa_input_pick alone (2,976 cells, 307 µm²) | no negative slack at 2,604 ps | met, worst slack +678 ps from `cand_i` to the pick registers (-207 ps before the VC order was taken from registers and the pick from one-hot selects) | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
 | Setup slack, cj_credit_mgr alone (1,161 cells, 140 µm²) | no negative slack at 2,604 ps | WNS -217 ps, TNS -802 ps, all from the configuration inputs `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. The version without the check-ahead mode measured -225 ps on the same paths | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
+| Setup slack, cj_vc_alloc alone (128,877 cells, 15,023 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (was -201 ps), and `va_grant_o` leaves a flop. WNS -147 ps, TNS -2,220 ps (was -1,188 ps and -319,252 ps), all on the pass-through from `cand_i` to `request_port_o`, see the known issues | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_switch_alloc alone (134,197 cells, 13,956 µm²) | no negative slack at 2,604 ps | WNS -1,187 ps (-1,706 ps before the row key compare, -1,218 ps before the VC grant was registered), TNS -1,747,810 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
 | Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
 | Setup slack, cj_route_compute alone (6,258 cells, 627 µm²) | no negative slack at 2,604 ps | met, worst slack +537 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
 | Setup slack, cj_input_port alone, 512-flit port 23 (46,368 cells, 14,792 µm²) | no negative slack at 2,604 ps | WNS -452 ps, only on the 5 pass-through paths from `reeval_i` to `rx_head_port_o`. `reeval_i` leaves cj_ugal flops in the router, where these paths pass. From `sa_grant_i`, the epoch counts take 837 ps (1,055 ps before the select on the pop) and the list window 312 ps (641 ps before) | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=23` |
@@ -203,6 +222,8 @@ weakness found while testing.
   +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
   random state of that first edge. A small hierarchical test of the same kind showed the reset at once, so
   the cause lies in something specific to the node and is not known.
+  `dv/expected_fail.txt` fail for the reasons below. Since the VC grant was registered, only the remote,
+  zeroload, wake and uniform scenarios have been run again.
 - The quiet check (`+scenario=quiet`) now runs in the hierarchical build, with the probe counts and enable
   samples of each node brought out through `group_node` ports, and it finds enables that rise in its
   5,000-cycle window after traffic has stopped, every credit is home and every link sleeps. The output-port
@@ -249,20 +270,31 @@ weakness found while testing.
   request falls at the end of the receive-register cycle, as early as the pipeline allows. The 3 extra cycles
   are most likely a wait behind another packet for the same output, which the zero-load bound does not cover,
   but the group run has not been traced because its build did not get the shared build lock in time.
+  latency of 40 with a 200-cycle cable, which is exactly the specification's bound. At latencies 4, 16 and 100
+  it left in cycle latency + 6, + 4 and + 4, and router_level measures latency + 3 after the receive cycle.
+  Before the VC grant was registered the worst case was + 7 at latency 4. The extra cycles have not been
+  traced.
 
 ### Throughput and routing
 
-- The accepted-throughput targets are missed. Uniform random traffic in the group reaches 50.1% (minimal),
-  24.4% (Valiant), 49.5% (UGAL-L) and 49.8% (progressive) against 75%, and group shift under UGAL-L reaches
-  19.6% against 40%. These runs are listed in `dv/expected_fail.txt`. In these scenarios the masters and
-  memories are always ready and the remote groups return a credit every cycle, so the models do not limit them.
+- The accepted-throughput targets are missed. Uniform random traffic in the group reaches 42.4% (minimal),
+  22.6% (Valiant), 41.0% (UGAL-L) and 42.4% (progressive) against 75%, and group shift under
+  UGAL-L reached 19.6% against 40% before the VC grant was registered (not run again). Registering the VC
+  grant took the uniform figures down from 50.1%, 24.4%, 49.5% and 49.8%, because every packet now
+  waits one more cycle on its VC and the group's links carry one VC per class. These runs are listed in
+  `dv/expected_fail.txt`. In these scenarios the masters and memories are always ready and the remote groups
+  return a credit every cycle, so the models do not limit them.
 - One router alone saturates below the throughput target, because of head-of-line blocking in the per-VC
   input queues. router_level's throughput scenario (all eight ports at full rate, outputs drawn evenly, links
   that never hold back) accepts 0.702 flits per port per cycle when packets use all six VCs and 0.556 when
+  that never hold back) accepts 0.697 flits per port per cycle when packets use all six VCs and 0.501 when
   they use one VC per class (`+vcs=09`), which is how minimal routing loads the group's links. Both runs are
-  listed in `dv/expected_fail.txt`. With a single VC it accepts 0.401, and probes in a trial build showed each
-  output VC held in only 16% to 19% of cycles while 0.8 heads on average waited at the front of an input for
-  it. Every packet also pays the cycle between its predecessor's tail grant and its own VC allocation. Trial
+  listed in `dv/expected_fail.txt`. With a single VC it accepted 0.401 before the VC grant was registered, and
+  probes in a trial build showed each output VC held in only 16% to 19% of cycles while 0.8 heads on average
+  waited at the front of an input for it. Every packet also waits two cycles on its VC between its
+  predecessor's tail grant and its own head grant, because the switch confirms a speculative head one cycle
+  after the VC grant. That cycle took the figures down from 0.710 and 0.556 on the same seeds. With one VC
+  per class an input has only two VCs to fill the gap, so the loss is larger there. Trial
   builds that offered an ungranted head again, granted per output VC, steered the switch pick away from a
   refusing output, passed the VC grant straight into the switch pick or added a second switch pick per input
   measured 0.704 to 0.734 with all VCs and 0.562 to 0.574 with one VC per class, so allocator changes alone do
@@ -328,6 +360,21 @@ weakness found while testing.
 - cj_credit_mgr alone misses by 217 ps from `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. These
   inputs are per-port configuration, taken from the cj_regs flops through the role select in cj_router, so the
   unit budget of 1,042 ps outside overstates them. The paths were not changed.
+- cj_dfr has not been synthesized as a whole, and the router has no timing figure with the current flow. The
+  only router figure comes from an earlier netlist that abc mapped without a driver and load, so it was not
+  buffered. Its worst paths are single gates driving a few hundred loads (a 6.7 ns INVx1 in the slot-pool
+  store of the deep input ports, -7,791 ps), so it says little about the logic depth. OpenSTA needed more than
+  12 GB for that netlist.
+- In cj_switch_alloc the path from `can_send_i` through the row grant to the credit draw misses by 1,187 ps
+  against the 520 ps that a pass-through path gets alone. Two attempts were made on it. Comparing the row
+  members' keys once per row took it from -1,706 ps to -1,218 ps. Registering the VC grant, which then no
+  longer gates the row grant, brought it to -1,187 ps. What is left needs a pipeline change, for example a
+  registered credit draw, which has not been made.
+- cj_vc_alloc alone meets timing from its registers, but the pass-through from `cand_i` to `request_port_o`
+  (any candidate naming an output, which feeds that output's busy flag) takes 667 ps against the 520 ps a
+  pass-through gets alone, a slack of -147 ps (-203 ps before the input pick was rewritten). No attempt aimed
+  at it. In the router `cand_i` comes from input-port registers, so the path has to be timed across the two
+  units to know whether it fails.
 - abc maps each module on its own, so a register that fans out into many child instances is not buffered
   across the boundary. The unit figures include such delays, which a flow with buffer repair would remove.
 - A unit timed alone gives every other port 40% of the cycle outside it. The column drain through the link
