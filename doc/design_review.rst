@@ -94,9 +94,8 @@ covers it yet.
        increments, idle timers stop in sleep, sleep time comes from a time base and stamps, and column-buffer
        gates sit behind a parent gate per output.
      - router_smoke (router gate enables low while asleep), router_level (quiet scenario), endpoint_power.
-       The group quiet scenario failed on output-port gates that opened for one or two cycles in its window.
-       Both causes are fixed but the group run has not been repeated (see the README known issues), and the
-       idle-power run has not been made.
+       group_level (quiet scenario, with the load enables of every register outside the gates) and make
+       gatecheck. The idle-power run has not been made.
    * - D11
      - high
      - A blocked class starves the other. With 13 request flits held in a 16-flit ejection buffer, read

@@ -376,14 +376,14 @@ cj_ugal           1          2,866   estimates, their broadcast stage, re-evalua
                                                                                            ``table_load``
 ================  =========  ======  ====================================================  ==========================
 
-The check reads structure only. It cannot tell whether a load enable stays low while the node is quiet. No
-test watches the enables in the table above, except those of PREADY, the write strobe and the interrupt
-registers of cj_regs, which the regs test watches in an idle window. A register that holds its
+The check reads structure only. It cannot tell whether a load enable stays low while the node is quiet.
+The group quiet scenario watches the enables in the table above in its window, as described under the group
+test. A register that holds its
 value through logic other than a multiplexer (``q <= q | set``, say) is reported as loading every cycle. A
 clock gate whose enable is tied high at its instance counts as no gate, but an enable that is high in every
 cycle because of its logic is not found. A register behind a gate counts as gated whatever its enable,
-because the quiet checks catch a gate that opens while the node is quiet. The cell variants of the wrappers (``SYNTHESIS`` defined) are
-not read.
+because the quiet checks catch a gate that opens while the node is quiet. The cell variants of the wrappers
+(``SYNTHESIS`` defined) are not read.
 
 Two copies of the RTL with a deliberate fault each were run to show that the check can fail. An 8-bit
 counter added to cj_dfr that counts in every cycle failed it with 8 bits, and the flit stage of cj_loopback

@@ -26,7 +26,7 @@ that restore AXI order through 512-entry tracking tables, and a management loopb
 The router, the endpoints, the register block, the loopback and the top level are written in full at the
 product size, with minimal, Valiant, UGAL-L and progressive routing and clock gates in every router region and
 endpoint section. Each unit below has passed its own tests in `make test`. The four-node group test builds and
-runs at the product size, and 19 of its 26 scenarios pass (see the known issues).
+runs at the product size, and 21 of its 26 scenarios pass (see the known issues).
 
 | Unit | Modules | Tests |
 |---|---|---|
@@ -47,16 +47,16 @@ the block through `sw/cj_dfr_regs.h`.
 The tools are Verilator 5.052, slang, Yosys with read_slang, GNU make and ccache. The test command is
 
 ```
-make lint test elab mutants formal
+make lint test elab mutants formal gatecheck
 ```
 
-which `.ci/run` calls as `make -k -j$(nproc) lint test elab mutants formal`, after installing the distribution packages
+which `.ci/run` calls as `make -k -j$(nproc) lint test elab mutants formal gatecheck`, after installing the distribution packages
 it needs. `make lint` runs `verilator --lint-only -Wall` and slang on every build listed in `rtl/builds.txt`,
 `make test` builds and runs every self-checking test under `dv/` from random initial state with assertions on,
 `make elab` elaborates the builds in Yosys and fails on latches other than the clock-gate latch, logic loops and
 bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv` against their tests.
 `make model` runs the Murphi models of the endpoint ordering protocol with rumur, outside CI.
-`make gatecheck`, also outside CI, elaborates cj_dfr in Yosys, follows the clock of every flop to a clock gate
+`make gatecheck` elaborates cj_dfr in Yosys, follows the clock of every flop to a clock gate
 or to `clk_i`, and fails on a flop on `clk_i` without a load enable that is not one of the structures the
 specification lets stay clocked. It starts from the netlist that `make elab` keeps when that is up to date
 (1.8 CPU minutes instead of 4.6 to 5.6), as the test plan describes in section "Clock gating structure".
@@ -136,58 +136,39 @@ say which paths are of that kind.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Zero-load hop, receive pins to transmit pins | at most 10 cycles | 7 cycles after the receive cycle for all 15 hop types (8 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
-| Zero-load hop with a progressive re-evaluation | at most 10 cycles | 8 cycles after the receive cycle (9 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
-| Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 26 at 30 | `make test TESTS=router_level` (progressive scenario) |
-| Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 7, 11, 23, 33, 67 and 203 cycles at 4, 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
-| Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 8 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
-| Accepted throughput, uniform random, minimal routing | at least 75% | 50.1% (missed) | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | at least 75% | 24.4% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 49.5% (missed) | `make test TESTS=group_level` (uniform +mode=2) |
-| Accepted throughput, uniform random, progressive | at least 75% | 49.8% (missed) | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 70.2% (missed). Over four seeds (22, 101, 202, 303) 70.2% to 71.4%, against 70.8% to 71.3% before the credit check moved to the input pick | `make test TESTS=router_level` (throughput scenario, 8-port build), other seeds by calling its binary |
-| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 55.6% (missed). Over four seeds (23, 102, 203, 304) 55.0% to 55.9%, against 55.6% to 55.7% before the credit check moved to the input pick | `make test TESTS=router_level` (throughput scenario with +vcs=09), other seeds by calling its binary |
-| Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (zeroload) |
-| Accepted throughput, group shift, UGAL-L | at least 40% | 19.6% (missed) | `make test TESTS=group_level` (shift +mode=2) |
-| Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3% | `make test TESTS=group_level` (shift +mode=0) |
-| Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the transmit pins no later than cycle 7 + wake latency | cycle wake latency + 7 at a latency of 4 with a one-cycle cable, + 4 or + 5 at latencies 16, 40 and 100 | `make test TESTS=group_level` (wake) |
-| Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 474 against 510 | `make test TESTS=group_level` (light) |
 | Zero-load hop, receive pins to transmit pins | at most 10 cycles | 8 cycles after the receive cycle for all 15 hop types (9 cycles counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency scenario, 8-port build) |
 | Zero-load hop with a progressive re-evaluation | at most 10 cycles | 9 cycles after the receive cycle (10 counting it), diverted or not | `make test TESTS=router_level` (progressive scenario, 8-port build) |
-| Re-evaluated head kept on its sleeping port | wake latency + 6 | 12 cycles at a wake latency of 10, 30 at 30 | `make test TESTS=router_level` (progressive scenario) |
-| Flit for a sleeping port | wake latency + 6 | wake latency + 3 worst case at every wake latency run: 11, 23, 33, 67 and 203 cycles at 8, 20, 30, 64 and 200 | `make test TESTS=router_level` (wake and expiry scenarios) |
+| Re-evaluated head kept on its sleeping port | wake latency + 6 | 13 cycles at a wake latency of 10, 30 at 30 | `make test TESTS=router_level` (progressive scenario) |
+| Flit for a sleeping port | wake latency + 6 | 8, 11, 23, 33, 67 and 203 cycles after the receive cycle at wake latencies 4, 8, 20, 30, 64 and 200, which is wake latency + 3, or the zero-load hop at a latency of 4 | `make test TESTS=router_level` (wake and expiry scenarios) |
 | Zero-load hop at a transit router of the group, receive pins to transmit pins | at most 10 cycles | 9 cycles | `make test TESTS=group_level` (remote scenario, product-size nodes) |
-| Accepted throughput, uniform random, minimal routing | at least 75% | 42.4% (missed), 50.1% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | at least 75% | 22.6% (missed), 24.4% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 41.0% (missed), 49.5% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=2) |
-| Accepted throughput, uniform random, progressive | at least 75% | 42.4% (missed), 49.8% before the VC grant was registered | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 69.7% (missed), 71.0% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario, 8-port build) |
-| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 50.1% (missed), 55.6% before the VC grant was registered | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 10 cycles | `make test TESTS=group_level` (zeroload) |
-| Accepted throughput, group shift, UGAL-L | at least 40% | 19.6% (missed), not run again since the VC grant was registered | `make test TESTS=group_level` (shift +mode=2) |
-| Accepted throughput, group shift, minimal routing | bounded to 12.5% | 8.3%, not run again since the VC grant was registered | `make test TESTS=group_level` (shift +mode=0) |
+| Accepted throughput, uniform random, minimal routing | at least 75% | 38.7% (missed) | `make test TESTS=group_level` (uniform +mode=0) |
+| Accepted throughput, uniform random, Valiant | at least 75% | 21.8% (missed) | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 40.4% (missed) | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, progressive | at least 75% | 43.2% (missed) | `make test TESTS=group_level` (uniform +mode=3) |
+| Accepted throughput, group shift, UGAL-L | at least 40% | 16.2% (missed) | `make test TESTS=group_level` (shift +mode=2) |
+| Accepted throughput, group shift, minimal routing | bounded to 12.5% | 6.2% | `make test TESTS=group_level` (shift +mode=0) |
+| Accepted throughput of one router, uniform random at full rate on all eight ports, all six VCs | at least 75% (the group's target) | 69.8% (missed), 71.0% on the same seed before the VC grant was registered and the credit check moved to the input pick | `make test TESTS=router_level` (throughput scenario, 8-port build) |
+| Accepted throughput of one router, as above with one VC per class | at least 75% (the group's target) | 49.2% (missed), 55.6% on the same seed before those changes | `make test TESTS=router_level` (throughput scenario with +vcs=09) |
 | Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the transmit pins no later than cycle 7 + wake latency | cycle wake latency + 6 at a latency of 4 with a one-cycle cable, + 4 at 16 and 100, + 7 at 40 with a 200-cycle cable | `make test TESTS=group_level` (wake) |
-| Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 474 against 510, not run again since the VC grant was registered | `make test TESTS=group_level` (light) |
+| Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 471 against 517 | `make test TESTS=group_level` (light) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
-| Setup slack at the slow corner, cj_router (4,212,538 cells, 746,519 µm²) | no negative slack at 2,604 ps | WNS -1,510 ps, TNS -31,252,676 ps, 33,405 of 760,964 endpoints failing, all behind the credit managers' `can_send` and switch allocation (see the known issues). Before the epoch count and input list changes: WNS -2,477 ps, TNS -58,916,096 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
-| Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets. Before the event outputs were registered, WNS was -207 ps (DECERR, TIMEOUT and LATE) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
-| Setup slack, cj_vc_alloc alone (103,859 cells, 11,496 µm²) | no negative slack at 2,604 ps | worst register to register -201 ps (-587 ps before the one-hot acquire). WNS -1,188 ps, TNS -319,252 ps, led by offer registers to `va_grant_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_switch_alloc alone (125,092 cells, 13,290 µm²) | no negative slack at 2,604 ps | WNS -71 ps, TNS -9,461 ps, on pass-through paths to `draw_o`, `release_o` and `sa_grant_o`: -71 ps from `avoid_bank_i`, -44 ps from `va_grant_i` and -32 ps from `avoid_valid_i`. `can_send_i` reaches the pick registers with 247 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f`, the figures per start point from OpenSTA queries on its netlist |
-| Setup slack, cj_sa_input_pick alone (2,976 cells, 307 µm²) | no negative slack at 2,604 ps | met, worst slack +678 ps from `cand_i` to the pick registers (-207 ps before the VC order was taken from registers and the pick from one-hot selects) | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
-| Setup slack, cj_credit_mgr alone (1,161 cells, 140 µm²) | no negative slack at 2,604 ps | WNS -217 ps, TNS -802 ps, all from the configuration inputs `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. The version without the check-ahead mode measured -225 ps on the same paths | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
-| Setup slack, cj_vc_alloc alone (128,877 cells, 15,023 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (was -201 ps), and `va_grant_o` leaves a flop. WNS -147 ps, TNS -2,220 ps (was -1,188 ps and -319,252 ps), all on the pass-through from `cand_i` to `request_port_o`, see the known issues | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_switch_alloc alone (134,197 cells, 13,956 µm²) | no negative slack at 2,604 ps | WNS -1,187 ps (-1,706 ps before the row key compare, -1,218 ps before the VC grant was registered), TNS -1,747,810 ps, all on paths from `can_send_i` through the row grant to `draw_o`, `release_o` and `sa_grant_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_sa_input_pick alone (3,005 cells, 299 µm²) | no negative slack at 2,604 ps | WNS -207 ps, TNS -2,429 ps, all from `cand_i` to the pick registers | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
+@ROUTER_ROW@
+| Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack, cj_vc_alloc alone (129,677 cells, 15,082 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (-201 ps before the VC grant was registered), and `va_grant_o` leaves a flop. WNS -146 ps, TNS -2,245 ps, all on the pass-through from `cand_i` to `request_port_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f`, the register-to-register figure from an OpenSTA query on its netlist |
+| Setup slack, cj_switch_alloc alone (124,742 cells, 13,249 µm²) | no negative slack at 2,604 ps | WNS -58 ps, TNS -10,643 ps, only on pass-through paths from `avoid_bank_i` to `release_o`, `draw_o` and `sa_grant_o`. `can_send_i` reaches the pick registers with 229 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_sa_input_pick alone (2,976 cells, 307 µm²) | no negative slack at 2,604 ps | met, worst slack +678 ps from `cand_i` to the pick registers (-207 ps before the VC order was taken from registers) | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
+| Setup slack, cj_credit_mgr alone (1,161 cells, 140 µm²) | no negative slack at 2,604 ps | WNS -217 ps, TNS -802 ps, all from the configuration inputs `depth_i` and `class_cap_i` to `active_o` and `can_send_o` | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
 | Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
 | Setup slack, cj_route_compute alone (6,258 cells, 627 µm²) | no negative slack at 2,604 ps | met, worst slack +537 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
 | Setup slack, cj_input_port alone, 512-flit port 23 (46,368 cells, 14,792 µm²) | no negative slack at 2,604 ps | WNS -452 ps, only on the 5 pass-through paths from `reeval_i` to `rx_head_port_o`. `reeval_i` leaves cj_ugal flops in the router, where these paths pass. From `sa_grant_i`, the epoch counts take 837 ps (1,055 ps before the select on the pop) and the list window 312 ps (641 ps before) | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=23` |
 | Setup slack, cj_input_port alone, 64-flit port 8 (35,922 cells, 7,516 µm²) | no negative slack at 2,604 ps | WNS -502 ps, only on the same 5 pass-through paths | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=8` |
-| Setup slack, cj_output_port alone (1,348 cells, 208 µm²) | no negative slack at 2,604 ps | WNS -326 ps, only on the pass-through from `time_i` to the clock enable `active_o`. `time_i` leaves a flop in the router, where the port meets with +219 ps | `make synth SYN_TOP=cj_output_port SYN_FILES=rtl/router.f` |
+| Setup slack, cj_output_port alone (1,348 cells, 208 µm²) | no negative slack at 2,604 ps | WNS -326 ps, only on the pass-through from `time_i` to the clock enable `active_o`, timed before the sleep and wake events were decoded in the cycle of the change. `time_i` leaves a flop in the router | `make synth SYN_TOP=cj_output_port SYN_FILES=rtl/router.f` |
 | Setup slack, cj_link_guard alone (289 cells, 39 µm²) | no negative slack at 2,604 ps | WNS -497 ps, only on the pass-through from `flit_i` to the clock enable `active_o` | `make synth SYN_TOP=cj_link_guard SYN_FILES=rtl/router.f` |
 | Setup slack, cj_column_buffer alone (10,047 cells, 1,556 µm²) | no negative slack at 2,604 ps | met, worst slack +355 ps | `make synth SYN_TOP=cj_column_buffer SYN_FILES=rtl/router.f` |
-| Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, the other 3 proved equivalent (next row) | `make mutants` |
-| Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), 5.5 minutes with the three counterexample checks | `make formal` |
+| Mutants (deliberate one-line test bugs) | every mutant killed | @MUTANTS@ | `make mutants` |
+| Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), with the three counterexample checks | `make formal` |
 | Flop bits outside every clock gate that load in every cycle | only the structures listed in the specification, section "Idle power" | 20 bits, the time base and the reset synchronizer, both listed. The listed sleep-time base (32 bits) and 12,803 more bits outside the gates have a load enable | `make gatecheck` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
 
@@ -199,37 +180,9 @@ weakness found while testing.
 ### Group test
 
 - The four-node group test (group_level) runs 26 scenarios on one group of four product-size cj_dfr nodes,
-  with the reference model deciding every AXI response and a routing checker on every link. 19 pass, among
-  them remote, overwrite, interleave, progressive, lastcredit, cancel, wake and light. The 7 runs listed in
-  `dv/expected_fail.txt` fail for the reasons below.
-- The quiet check (`+scenario=quiet`) stays in `dv/expected_fail.txt`, because the group test has not been
-  run since the two causes below were fixed (its build did not get the shared build lock in time). The causes
-  come from the RTL and router_smoke, not from a trace of the group run. The output gate of local port 8 of
-  router 0 was open for 1 cycle because the output port registered the rise of the last link's sleep
-  acknowledge as a sleep event, and clearing that pulse took one more clock edge with no event. The events are
-  now decoded in the cycle of the change. The output gate of terminal port 1 of router 1 was open for 2 cycles,
-  most likely because its idle timer raised the sleep request inside the window, which took exactly two edges
-  (the request, then the timer clearing). A terminal output that carried a flit less than `IDLE_TIME` cycles
-  before the last link fell asleep does that, and nothing in the old window rule waited for it, because
-  terminal outputs never sleep. A late credit from the endpoint would open the gate for one edge per credit
-  instead, and a flit for many more edges and other gates besides. The specification now counts a node quiet
-  only once its terminal and loopback outputs have raised their requests too, the test waits for them and ends
-  its window on any event, and raising the request takes one clock edge instead of two. The assertion
-  `a_asleep_unclocked` in cj_output_port (no gate edge while a port holds its request with nothing to do)
-  fails on the old RTL in router_smoke.
-- In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
-  the group test leaves the first edge of each reset unchecked. `+scenario=local +bursts=20
-  +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
-  random state of that first edge. A small hierarchical test of the same kind showed the reset at once, so
-  the cause lies in something specific to the node and is not known.
-  `dv/expected_fail.txt` fail for the reasons below. Since the VC grant was registered, only the remote,
-  zeroload, wake and uniform scenarios have been run again.
-- The quiet check (`+scenario=quiet`) now runs in the hierarchical build, with the probe counts and enable
-  samples of each node brought out through `group_node` ports, and it finds enables that rise in its
-  5,000-cycle window after traffic has stopped, every credit is home and every link sleeps. The output-port
-  gate of terminal port 1 of router 1 was open for 2 cycles and that of local port 8 of router 0 for 1 cycle.
-  Whether an event on a link (a sleep acknowledge change, say) legitimately opened them, or the gates open
-  without an event, has not been traced.
+  with the reference model deciding every AXI response and a routing checker on every link. 21 of them
+  pass. The 5 runs listed in `dv/expected_fail.txt` are the throughput scenarios, which miss their
+  targets (see below).
 - Verilator has no X, so a flop with an asynchronous reset is cleared only by an edge on its reset net. When
   cj_reset_sync starts at 0 from random initial state, the first fall of `rst_ni` gives the synchronized
   reset no edge, and the flops behind it keep their random state until a clock edge reaches them (for a flop
@@ -241,17 +194,12 @@ weakness found while testing.
 - In the hierarchical build each node's clock input starts at time zero from its own random value, so a
   clock gate whose latch starts open can clock its flops once before the reset is applied. The group test
   holds the node assertions off until `rst_ni` falls at time 1, also with `+assert_in_reset`.
-- `group_level +scenario=local +bursts=20 +assert_in_reset` is still listed in `dv/expected_fail.txt`,
-  because the group test has not yet been rebuilt and run with the two changes above.
-- The register load probes of the quiet check have not run in the group test yet, so it is not known which of
-  those enables rise in its window. The node with the probes passes a Verilator lint. In throwaway benches of
-  cj_regs_counters and of cj_regs alone, every probe bound (409 and 417), none rose in an idle window of 100
-  cycles, and the expected ones rose on a sleep acknowledge change, a flit and an APB write.
-- In the hierarchical build the nodes show an asynchronous reset assertion only from the next clock edge, so
-  the group test leaves the first edge of each reset unchecked. `+scenario=local +bursts=20
-  +assert_in_reset`, which keeps the node assertions on from time zero, fails on assertions that see the
-  random state of that first edge. A small hierarchical test of the same kind showed the reset at once, so
-  the cause lies in something specific to the node and is not known.
+- The quiet scenario's two gate openings were traced to their causes by reading the RTL and with
+  router_smoke, not by a cycle trace of the group run. The output port registered the rise of the last
+  link's sleep acknowledge as an event pulse, which took one more clock edge to clear, and a terminal output
+  whose idle timer expired inside the window took two edges to raise its sleep request. Both are fixed, the
+  specification counts a node quiet only once its terminal and loopback outputs have raised their sleep
+  requests too, and the scenario now passes.
 - A cluster's own memory can be addressed through its node ID and through terminal 15 of its router. The
   group memory model checks that no write reaches a memory line with an older write outstanding by the whole
   48-bit address, so it does not see two writes to one line outstanding together when they came through the
@@ -264,42 +212,38 @@ weakness found while testing.
   of deciding by UGAL on their own link state, and responses to our clusters are routed by those models, so
   they never see our sleep penalty.
 - The worst head that found its link asleep in the wake scenario left in cycle wake latency + 7 at a wake
-  latency of 4 with a one-cycle cable, which is exactly the specification's bound. At latencies 16, 40 and 100
-  it left in cycle latency + 4 or + 5. The router's own wake path is not late at the short latency. router_level
-  at a wake latency of 4 measures 7 cycles after the receive cycle, which is the zero-load hop, and the sleep
-  request falls at the end of the receive-register cycle, as early as the pipeline allows. The 3 extra cycles
-  are most likely a wait behind another packet for the same output, which the zero-load bound does not cover,
-  but the group run has not been traced because its build did not get the shared build lock in time.
-  latency of 40 with a 200-cycle cable, which is exactly the specification's bound. At latencies 4, 16 and 100
-  it left in cycle latency + 6, + 4 and + 4, and router_level measures latency + 3 after the receive cycle.
-  Before the VC grant was registered the worst case was + 7 at latency 4. The extra cycles have not been
-  traced.
+  latency of 40 with a 200-cycle cable, which is exactly the specification's bound, and in cycle latency + 6
+  at a latency of 4. router_level measures latency + 3 after the receive cycle at every latency above 4. The
+  extra cycles in the group have not been traced. They are most likely waits behind another packet for the
+  same output, which the zero-load bound does not cover.
 
 ### Throughput and routing
 
-- The accepted-throughput targets are missed. Uniform random traffic in the group reaches 42.4% (minimal),
-  22.6% (Valiant), 41.0% (UGAL-L) and 42.4% (progressive) against 75%, and group shift under
-  UGAL-L reached 19.6% against 40% before the VC grant was registered (not run again). Registering the VC
-  grant took the uniform figures down from 50.1%, 24.4%, 49.5% and 49.8%, because every packet now
-  waits one more cycle on its VC and the group's links carry one VC per class. These runs are listed in
-  `dv/expected_fail.txt`. In these scenarios the masters and memories are always ready and the remote groups
-  return a credit every cycle, so the models do not limit them.
+- The accepted-throughput targets are missed. Uniform random traffic in the group reaches 38.7% (minimal),
+  21.8% (Valiant), 40.4% (UGAL-L) and 43.2% (progressive) against 75%, and group shift under UGAL-L reaches
+  16.2% against 40%. These runs are listed in `dv/expected_fail.txt`. In these scenarios the masters and
+  memories are always ready and the remote groups return a credit every cycle, so the models do not limit
+  them. Before the VC grant was registered and the credit check moved to the input pick, the figures were
+  50.1%, 24.4%, 49.5%, 49.8% and 19.6%.
 - One router alone saturates below the throughput target, because of head-of-line blocking in the per-VC
   input queues. router_level's throughput scenario (all eight ports at full rate, outputs drawn evenly, links
-  that never hold back) accepts 0.702 flits per port per cycle when packets use all six VCs and 0.556 when
-  that never hold back) accepts 0.697 flits per port per cycle when packets use all six VCs and 0.501 when
+  that never hold back) accepts 0.698 flits per port per cycle when packets use all six VCs and 0.492 when
   they use one VC per class (`+vcs=09`), which is how minimal routing loads the group's links. Both runs are
-  listed in `dv/expected_fail.txt`. With a single VC it accepted 0.401 before the VC grant was registered, and
-  probes in a trial build showed each output VC held in only 16% to 19% of cycles while 0.8 heads on average
-  waited at the front of an input for it. Every packet also waits two cycles on its VC between its
-  predecessor's tail grant and its own head grant, because the switch confirms a speculative head one cycle
-  after the VC grant. That cycle took the figures down from 0.710 and 0.556 on the same seeds. With one VC
-  per class an input has only two VCs to fill the gap, so the loss is larger there. Trial
-  builds that offered an ungranted head again, granted per output VC, steered the switch pick away from a
-  refusing output, passed the VC grant straight into the switch pick or added a second switch pick per input
-  measured 0.704 to 0.734 with all VCs and 0.562 to 0.574 with one VC per class, so allocator changes alone do
-  not remove the limit. None of them is in the RTL. The input queues would have to stop blocking strictly in
-  order.
+  listed in `dv/expected_fail.txt`. With a single VC it accepted 0.401 before the VC grant was registered,
+  and probes in a trial build showed each output VC held in only 16% to 19% of cycles while 0.8 heads on
+  average waited at the front of an input for it. Trial builds that offered an ungranted head again, granted
+  per output VC, steered the switch pick away from a refusing output, passed the VC grant straight into the
+  switch pick or added a second switch pick per input measured 0.704 to 0.734 with all VCs and 0.562 to
+  0.574 with one VC per class, so allocator changes alone do not remove the limit. None of them is in the
+  RTL. The input queues would have to stop blocking strictly in order.
+- Registering the VC grant costs throughput. A packet now waits two cycles on its VC between its
+  predecessor's tail grant and its own head grant, where it waited one, because the switch confirms a
+  speculative head one cycle after the VC grant. With all six VCs in use other VCs of the input fill most of
+  that gap (0.710 to 0.698 in router_level on the same seed), but with one VC per class an input has only
+  two, and router_level fell from 0.556 to 0.492. Together with the credit check at the input pick, which
+  cost nothing measurable in router_level, the group's uniform figures fell by 6.6 to 11.4 points and group
+  shift from 19.6% to 16.2%. The two changes were not measured apart in the group. Allocating the next head
+  of a VC while its predecessor's body is still being sent would remove the wait, and has not been built.
 - Uniform random traffic under Valiant routing crosses two global links per packet, which in this group (two
   terminals and two global links per router) limits accepted throughput to about 50%, so `uniform +mode=1`
   cannot reach 75% by construction.
@@ -308,84 +252,50 @@ weakness found while testing.
   brings one transit packet that leaves the group again. It has not been redone for a credit every cycle. In
   an earlier run with a lower transit share the remote queues stayed short while requests still waited inside
   the group, most likely at the source routers' terminal inputs, which has not been traced.
-- Light UGAL-L traffic woke 474 links with SLEEP_PENALTY 1023 against 510 with 0 on one replayed burst
-  schedule, a saving of 7%. The penalty steers a request only when exactly one of its two candidates is awake,
+- Light UGAL-L traffic woke 471 links with SLEEP_PENALTY 1023 against 517 with 0 on one replayed burst
+  schedule, a saving of 9%. The penalty steers a request only when exactly one of its two candidates is awake,
   each decision weighs one randomly drawn detour port, and most ports sleep under light load.
 
 ### Timing
 
-- cj_dfr has not been synthesized as a whole. The router misses the clock by 1,510 ps with 33,405 endpoints
-  failing, and every failing path runs from a credit manager through `can_send` and the switch allocator to
-  where the switch grant, the credit draw or the crossbar grant is used. The microarchitecture document,
-  section "Router timing", lists them by module. Its synthesis and timing took 26 and 41 minutes in two runs,
-  and OpenSTA needed up to 13.9 GB.
+- @ROUTER_ISSUE@
 - The pool check of cj_credit_mgr uses `link_up_i` without a register, so `can_send` follows the link-up pin
-  in the same cycle, and with the 1,042 ps input budget the router's worst paths start there. False-pathing
-  `link_up_i` on the netlist before the epoch count and input list changes, as an experiment, improved the
-  worst slack by 654 ps but left the same 33,480 endpoints failing.
-- The router's allocation stage fails when its units are timed alone. In cj_vc_alloc the output pick misses
-  by 201 ps from the offer registers, and its grant reaches `va_grant_o` 1,188 ps late against the unit
-  budget, on its way into the switch grant. In cj_switch_alloc the path from `can_send_i` through the row grant
-  to the credit draw misses by 1,218 ps against the 520 ps that a pass-through path gets alone. Two attempts
-  were made on each path. Finding the largest age key from one-hot codes made the VC path worse (-634 ps
-  against -537 ps) and was taken back, while selecting the acquired output VC from the one-hot grant took its
-  worst register-to-register slack from -587 ps to -201 ps. Comparing the row members' keys once per row took
-  the switch path from -1,706 ps to -1,218 ps. What is left needs a pipeline change to the allocation stages,
-  for example a registered credit draw, which has not been made.
+  in the same cycle, and with the 1,042 ps input budget the router's worst paths started there before the
+  credit check moved to the input pick. False-pathing `link_up_i` on that earlier netlist, as an experiment,
+  improved the worst slack by 654 ps but left the same 33,480 endpoints failing.
+- The allocation stage was changed twice on each of its long paths. In cj_vc_alloc, finding the largest age
+  key from one-hot codes made the output pick worse and was taken back, selecting the acquired output VC from
+  the one-hot grant took it from -587 ps to -201 ps, and registering the VC grant with thermometer-coded ranks
+  made every register-to-register path meet. The pass-through from `cand_i` to `request_port_o` still takes
+  667 ps against the 520 ps a pass-through gets alone (-146 ps), and no attempt aimed at it. In
+  cj_switch_alloc, comparing the row members' keys once per row took the credit path from -1,706 ps to
+  -1,218 ps, and checking credits at the input pick, with the credit manager reserving for the VCs it flagged
+  in the cycle before, made it meet. What is left (-58 ps) are pass-through paths from the bank check
+  (`avoid_bank_i`) that end in an OR over the per-output grants. Applying the bank check only after the row
+  order reached -41 ps but cost about 1% of router_level's throughput, so it was taken back. In the router
+  both inputs come from flops, so these paths have to be timed across the units to know whether they fail.
+- cj_credit_mgr alone misses by 217 ps from `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. These
+  inputs are per-port configuration, taken from the cj_regs flops through the role select in cj_router, so the
+  unit budget of 1,042 ps outside overstates them. The paths were not changed.
 - abc maps each module on its own, so a net that leaves one module and fans out into many child instances of
-  another keeps one driver (the credit manager drives `can_send` into 197 loads of the switch allocator at
-  497 ps, and the time base drives 257 loads at 1,082 ps). The summary estimates that no failing kind would
+  another keeps one driver (the credit manager drove `can_send` into 197 loads of the switch allocator at
+  497 ps, and the time base drives 257 loads at 1,082 ps). The summary estimates which failing kinds would
   pass with those nets buffered. Flattening the modules below about 10,000 gates would let abc see those
   loads, but abc had not finished the flattened switch allocator after 8 minutes (89 s with hierarchy), so
   the flow keeps the hierarchy.
 - abc maps every module against the whole clock and does not know which inputs arrive late, so it can fold
-  a late select back into an adder. The epoch count of the input port still takes 725 ps after
-  `sa_grant_i` in the router, after its counts were formed with and without the pop.
+  a late select back into an adder. The epoch count of the input port took 725 ps after `sa_grant_i` in the
+  router even after its counts were formed with and without the pop.
 - A unit timed alone gives every other port 40% of the cycle outside it. The path from the endpoint's event
   flops to the counter enables of cj_regs_counters has not been timed across its units. The endpoint's event
   outputs leave from flops, so the counters count each event one cycle after it happens.
-  budget, on its way into the switch grant. Two attempts were made on the VC path. Finding the largest age
-  key from one-hot codes made it worse (-634 ps against -537 ps) and was taken back, while selecting the
-  acquired output VC from the one-hot grant took its worst register-to-register slack from -587 ps to -201 ps.
-- cj_switch_alloc alone misses by 71 ps from the bank check (`avoid_bank_i`, `avoid_valid_i`) and by 44 ps on
-  the VC grant's way through the speculative check (`va_grant_i`), both to `draw_o`, `release_o` and
-  `sa_grant_o`. These are pass-through paths, which get 520 ps alone. The speculative check was not changed.
-  The credit path meets. Comparing the row members' keys once per row took the worst slack from -1,706 ps to
-  -1,218 ps (`can_send_i`), checking credits at the input pick to -261 ps (`cand_i`), predicting the front
-  flit at the pick to -174 ps (`avoid_bank_i`), and keeping the blockers of each row member apart from the
-  bank check to -71 ps. Applying the bank check only after the row order reached -41 ps, but a winner whose
-  bank was avoided then left its output unused, which cost about 1% of router_level's throughput (0.701 to
-  0.707 against 0.708 to 0.713 on four seeds), so it was taken back. What is left ends in an OR over the 32
-  outputs or inputs of the per-output grants.
-- cj_credit_mgr alone misses by 217 ps from `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. These
-  inputs are per-port configuration, taken from the cj_regs flops through the role select in cj_router, so the
-  unit budget of 1,042 ps outside overstates them. The paths were not changed.
-- cj_dfr has not been synthesized as a whole, and the router has no timing figure with the current flow. The
-  only router figure comes from an earlier netlist that abc mapped without a driver and load, so it was not
-  buffered. Its worst paths are single gates driving a few hundred loads (a 6.7 ns INVx1 in the slot-pool
-  store of the deep input ports, -7,791 ps), so it says little about the logic depth. OpenSTA needed more than
-  12 GB for that netlist.
-- In cj_switch_alloc the path from `can_send_i` through the row grant to the credit draw misses by 1,187 ps
-  against the 520 ps that a pass-through path gets alone. Two attempts were made on it. Comparing the row
-  members' keys once per row took it from -1,706 ps to -1,218 ps. Registering the VC grant, which then no
-  longer gates the row grant, brought it to -1,187 ps. What is left needs a pipeline change, for example a
-  registered credit draw, which has not been made.
-- cj_vc_alloc alone meets timing from its registers, but the pass-through from `cand_i` to `request_port_o`
-  (any candidate naming an output, which feeds that output's busy flag) takes 667 ps against the 520 ps a
-  pass-through gets alone, a slack of -147 ps (-203 ps before the input pick was rewritten). No attempt aimed
-  at it. In the router `cand_i` comes from input-port registers, so the path has to be timed across the two
-  units to know whether it fails.
-- abc maps each module on its own, so a register that fans out into many child instances is not buffered
-  across the boundary. The unit figures include such delays, which a flow with buffer repair would remove.
-- A unit timed alone gives every other port 40% of the cycle outside it. The column drain through the link
-  guard and the age add, the progressive decision in the receive cycle, and the path from the endpoint's
-  event flops to the counter enables of cj_regs_counters have not been timed across their units. The
-  endpoint's event outputs leave from flops, so the counters count each event one cycle after it happens.
 - cj_endpoint has a combinational path from its AXI slave request input to its response output through the
   request split, which meets the unit budget with 27 ps to spare. A chip integrating the block would need to
   know its length.
 - The register files above 4,096 bits map to tiles of fakeregfile_128x64 or fakeregfile_64x64 in synthesis
   only, and no test has run that variant of cj_rf_1r1w.
+- The change that registered the VC grant and moved the credit check to the input pick alters the router
+  pipeline, but it has not been put through a design review of its own.
 
 ### Power, structure and verification gaps
 
@@ -393,22 +303,19 @@ weakness found while testing.
   formal proofs that the requirements ask for (credit conservation on one port with two VCs, the bellow's
   ordering, tag uniqueness with response reservation) are not set up. `make formal` holds only the mutant
   proofs.
-- The quiet checks watch only the enables of the clock-gate, SRAM and register-file wrappers. `make gatecheck`
-  finds no register outside every gate that loads in every cycle other than the time base and the reset
-  synchronizer, which the specification lists. But 12,803 flop bits outside the gates load on enables that no
-  test watches while the node is quiet. They are in cj_regs, cj_regs_counters, the event counters, cj_ugal
-  and the loopback, and they include the event and start flops of the endpoints and the internal link flag
-  of cj_dfr. The exceptions are PREADY, the interrupt registers and the write strobe of cj_regs, whose load
-  enables the regs test watches in an idle window.
-- `make gatecheck` is not part of `.ci/run`. It reads the flop models of the RAM wrappers and the latch model
-  of the clock gate, so the macro and cell variants are not checked.
-- Besides the clock-gate, SRAM and register-file enables, the group quiet check watches the load enables of
-  the registers outside every gate in cj_dfr, cj_endpoint, cj_event_counter, cj_loopback, cj_regs,
-  cj_regs_counters and cj_ugal. A register outside every gate in any other module would be watched by no
-  test. Only the group test watches these load enables in an idle window, apart from PREADY, the interrupt
-  registers and the write strobe of cj_regs, which the regs test also watches.
+- The group quiet check watches the clock-gate, SRAM and register-file enables and the load enables of the
+  registers outside every gate in cj_dfr, cj_endpoint, cj_event_counter, cj_loopback, cj_regs,
+  cj_regs_counters and cj_ugal, which are all the modules that `make gatecheck` finds such registers in
+  today. A register added outside the gates in another module would be caught by `make gatecheck` only if it
+  had no load enable.
+- `make gatecheck` reads the flop models of the RAM wrappers and the latch model of the clock gate, so the
+  macro and cell variants are not checked.
 - An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits
   that wait in the router's terminal input port (for a waking output, say) keep that section's gate open.
+- The router's credit managers count every VC they flagged in the previous cycle as drawing, because the switch
+  allocator reads the flags a cycle before the draw. A VC that is flagged but not picked holds one pool slot it
+  does not use for that cycle. With a class cap below 3 or a downstream buffer below 12 flits, an idle port's
+  flags alternate and keep its output clock gate open. No test runs such a configuration.
 - cj_regs has 615 lines, of which about 520 are logic without comments and assertions.
 - A head's age stays exact in a column buffer for up to 131,072 cycles, after which the 18-bit stamp
   difference wraps. Only a link that holds its sleep acknowledge that long past its wake bound can keep a head
@@ -416,10 +323,6 @@ weakness found while testing.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries
   would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured (worst seen 20), not proved.
-- The router's credit managers count every VC they flagged in the previous cycle as drawing, because the switch
-  allocator reads the flags a cycle before the draw. A VC that is flagged but not picked holds one pool slot it
-  does not use for that cycle. With a class cap below 3 or a downstream buffer below 12 flits, an idle port's
-  flags alternate and keep its output clock gate open. No test runs such a configuration.
 - No test sends a flit that breaks the upstream credit rule, so the input port's credit-rule assertion has
   never been seen to fire.
 - The input port unit test sends heads without the progressive mark, because its model does not follow the
