@@ -154,7 +154,7 @@ say which paths are of that kind.
 | Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 471 against 517 | `make test TESTS=group_level` (light) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
-@ROUTER_ROW@
+| Setup slack at the slow corner, cj_router before the allocation stage changes (4,212,538 cells, 746,519 µm²) | no negative slack at 2,604 ps | WNS -1,510 ps, TNS -31,252,676 ps, 33,405 of 760,964 endpoints failing, all behind the credit managers' `can_send` and switch allocation, which the allocation stage changes address. The current router has not been timed (see the known issues) | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, cj_vc_alloc alone (129,677 cells, 15,082 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (-201 ps before the VC grant was registered), and `va_grant_o` leaves a flop. WNS -146 ps, TNS -2,245 ps, all on the pass-through from `cand_i` to `request_port_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f`, the register-to-register figure from an OpenSTA query on its netlist |
 | Setup slack, cj_switch_alloc alone (124,742 cells, 13,249 µm²) | no negative slack at 2,604 ps | WNS -58 ps, TNS -10,643 ps, only on pass-through paths from `avoid_bank_i` to `release_o`, `draw_o` and `sa_grant_o`. `can_send_i` reaches the pick registers with 229 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
@@ -167,7 +167,7 @@ say which paths are of that kind.
 | Setup slack, cj_output_port alone (1,348 cells, 208 µm²) | no negative slack at 2,604 ps | WNS -326 ps, only on the pass-through from `time_i` to the clock enable `active_o`, timed before the sleep and wake events were decoded in the cycle of the change. `time_i` leaves a flop in the router | `make synth SYN_TOP=cj_output_port SYN_FILES=rtl/router.f` |
 | Setup slack, cj_link_guard alone (289 cells, 39 µm²) | no negative slack at 2,604 ps | WNS -497 ps, only on the pass-through from `flit_i` to the clock enable `active_o` | `make synth SYN_TOP=cj_link_guard SYN_FILES=rtl/router.f` |
 | Setup slack, cj_column_buffer alone (10,047 cells, 1,556 µm²) | no negative slack at 2,604 ps | met, worst slack +355 ps | `make synth SYN_TOP=cj_column_buffer SYN_FILES=rtl/router.f` |
-| Mutants (deliberate one-line test bugs) | every mutant killed | @MUTANTS@ | `make mutants` |
+| Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, the other 3 proved equivalent (next row) | `make mutants` |
 | Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), with the three counterexample checks | `make formal` |
 | Flop bits outside every clock gate that load in every cycle | only the structures listed in the specification, section "Idle power" | 20 bits, the time base and the reset synchronizer, both listed. The listed sleep-time base (32 bits) and 12,803 more bits outside the gates have a load enable | `make gatecheck` |
 | Endpoint ordering models | no error | 4,869,094 states (messages) and 797,522 states (pipeline), no error | `make model` |
@@ -258,7 +258,13 @@ weakness found while testing.
 
 ### Timing
 
-- @ROUTER_ISSUE@
+- cj_dfr has not been synthesized as a whole. The router was last timed before the allocation stage changes
+  and missed the clock by 1,510 ps with 33,405 endpoints failing, every failing path running from a credit
+  manager through `can_send` and the switch allocator. The microarchitecture document, section "Router
+  timing", lists them by module. The current router was mapped, but its OpenSTA step was stopped by the
+  out-of-memory killer at 14 GB while the test suite ran beside it, so the effect of the allocation stage
+  changes on the router as a whole is not measured. Earlier router runs took 26 and 41 minutes, and OpenSTA
+  needed up to 13.9 GB.
 - The pool check of cj_credit_mgr uses `link_up_i` without a register, so `can_send` follows the link-up pin
   in the same cycle, and with the 1,042 ps input budget the router's worst paths started there before the
   credit check moved to the input pick. False-pathing `link_up_i` on that earlier netlist, as an experiment,
@@ -340,13 +346,18 @@ weakness found while testing.
 
 ### CI
 
-- A clean `.ci/run` (empty HOME, nothing else running on this 8-core machine) took 21 minutes of wall time and
-  156 minutes of CPU time, against the ten-minute aim. By `scripts/cpu_times.sh` the test builds took 86 CPU
-  minutes, the mutants 34, the test runs 25, elaboration 7 and lint 4, with `make formal` beside them. The
-  group test's build is the critical path: it took 15 minutes of wall time and 34 of CPU time at -O1,
-  sharing the job slots with every other build, while its 26 runs took 12 CPU minutes together.
-- The group node is the largest single item left. Verilated by itself (`--top-module group_node` on the group
-  test's files, without the testbench) it gives 222 MB of C++ in 852 files, 70 MB of which is initialization
-  code, and the verilation takes about 190 s of CPU time in one process before any compile can start. With
-  module inlining turned off (`-fno-inline`) the same verilation gives 166 MB in 1,292 files. That variant
-  has not been built or run, so its effect on the group build and on the run times is not known.
+- A clean `.ci/run` (empty HOME, 8-core machine, with one OpenSTA run beside it for its first two minutes)
+  took 30 minutes of wall time and 153 minutes of CPU time, against the ten-minute aim, and passed. By
+  `scripts/cpu_times.sh` the test builds took 79 CPU minutes, the test runs 34, the mutants 14, elaboration
+  10 and lint 8, with `make formal` and `make gatecheck` beside them. The mutants fell from 34 CPU minutes,
+  because their builds now take most files from the compiler cache with precompiled headers and a mutant
+  stops its remaining runs at its first kill.
+- The group test's build is the critical path. It took 26 minutes of wall time and 51 of CPU time at -O1,
+  where the last clean run before the allocation stage changes took 15 and 34. The node's verilated C++ grew
+  from 220 MB in 861 files to 305 MB in 1,212 files, and the verilation alone takes about 280 s in one
+  process. One group of split files, with a single 4.4 MB function of the input ports' route and head logic,
+  compiled for about 17 CPU minutes at -O1 in one process while every other compile had finished. Which RTL
+  change made the model grow has not been traced.
+- Verilated by itself with module inlining turned off (`-fno-inline`), the group node gave 166 MB in 1,292
+  files before the allocation stage changes. That variant has not been built or run, so its effect on the
+  group build and on the run times is not known.
