@@ -160,7 +160,7 @@ module cj_router #(
 
   // The VC grant reaches the input port a cycle after the output pick, and the head's
   // allocated flag one cycle later still. The switch allocator sees the head as allocated
-  // from the grant on, which confirms a speculative pick and lets the head request normally.
+  // from the grant on, so its next switch pick is a normal request.
   always_comb begin
     sa_cand = cand;
     for (int i = 0; i < NumPorts; i++) begin
