@@ -618,8 +618,12 @@ minutes (89 s with hierarchy), so the flow keeps the hierarchy.
 Router timing
 ~~~~~~~~~~~~~
 
-The router was last timed before the allocation stage registered its VC grant and moved the credit check to
-the switch input pick, and it missed the clock. ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` gave a worst slack of
+The router misses the clock. After the allocation stage registered its VC grant and moved the credit check to
+the switch input pick, ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` gave a worst slack of -946 ps
+and a total of -2,820,668 ps, with 14,847 of 762,916 endpoints failing. Its worst paths run from ``link_up_i``
+through ``can_send`` into the registers of the switch input picks, and about 13,000 of the failing endpoints
+would pass with the nets that fan out into other modules buffered, by the summary's estimate. The run before
+those changes is described below. It gave a worst slack of
 -1,510 ps and a total of -31,252,676 ps, with 33,405 of 760,964 timing endpoints failing. Every failing
 path runs through switch allocation. It starts at a credit manager's counters, at the pool sizes of
 ``cfg_i`` or at ``link_up_i``, forms ``can_send`` in cj_credit_mgr, passes the row and output picks of
@@ -643,8 +647,8 @@ cj_input_port                                           -974 ps      792
 cj_vc_alloc                                             -804 ps      1,141
 ======================================================  ===========  =================
 
-The allocator units have changed since this run (see `Allocation`_), and the current router has not been
-timed. For the units after the allocation stage we
+The allocator units have changed since this run (see `Allocation`_). For the units after the allocation
+stage we
 measured how long each path takes once the late signal has arrived, and compared that with the 40% of the
 cycle (1,042 ps) that the unit budget gives the far side of a port. In the run before, the epoch count of
 the input port took 1,038 ps from ``sa_grant_i`` to its counters, which is the whole share, so we changed it

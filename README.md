@@ -154,7 +154,7 @@ say which paths are of that kind.
 | Link wakes under light UGAL-L traffic, one burst schedule replayed | fewer with SLEEP_PENALTY 1023 than with 0 | 471 against 517 | `make test TESTS=group_level` (light) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
-| Setup slack at the slow corner, cj_router before the allocation stage changes (4,212,538 cells, 746,519 µm²) | no negative slack at 2,604 ps | WNS -1,510 ps, TNS -31,252,676 ps, 33,405 of 760,964 endpoints failing, all behind the credit managers' `can_send` and switch allocation, which the allocation stage changes address. The current router has not been timed (see the known issues) | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
+| Setup slack at the slow corner, cj_router (4,217,753 cells, 748,207 µm²) | no negative slack at 2,604 ps | WNS -946 ps, TNS -2,820,668 ps, 14,847 of 762,916 endpoints failing. The worst paths run from `link_up_i` through the credit managers' `can_send` into the switch input picks. The summary estimates 12,948 of the failing endpoints would pass with the cross-module nets buffered (worst -192 ps). Before the allocation stage changes: WNS -1,510 ps, TNS -31,252,676 ps, 33,405 endpoints failing | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`, its OpenSTA step run again alone after the first was stopped by the out-of-memory killer |
 | Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, cj_vc_alloc alone (129,677 cells, 15,082 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (-201 ps before the VC grant was registered), and `va_grant_o` leaves a flop. WNS -146 ps, TNS -2,245 ps, all on the pass-through from `cand_i` to `request_port_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f`, the register-to-register figure from an OpenSTA query on its netlist |
 | Setup slack, cj_switch_alloc alone (124,742 cells, 13,249 µm²) | no negative slack at 2,604 ps | WNS -58 ps, TNS -10,643 ps, only on pass-through paths from `avoid_bank_i` to `release_o`, `draw_o` and `sa_grant_o`. `can_send_i` reaches the pick registers with 229 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
@@ -258,17 +258,20 @@ weakness found while testing.
 
 ### Timing
 
-- cj_dfr has not been synthesized as a whole. The router was last timed before the allocation stage changes
-  and missed the clock by 1,510 ps with 33,405 endpoints failing, every failing path running from a credit
-  manager through `can_send` and the switch allocator. The microarchitecture document, section "Router
-  timing", lists them by module. The current router was mapped, but its OpenSTA step was stopped by the
-  out-of-memory killer at 14 GB while the test suite ran beside it, so the effect of the allocation stage
-  changes on the router as a whole is not measured. Earlier router runs took 26 and 41 minutes, and OpenSTA
-  needed up to 13.9 GB.
+- cj_dfr has not been synthesized as a whole. The router misses the clock by 946 ps (1,510 ps before the
+  allocation stage changes), with 14,847 endpoints failing. The worst paths start at `link_up_i` (see the
+  next item), pass the credit managers' `can_send` and end in the registers of the switch input picks, and the
+  others end in the credit managers, the output and allocator clock-gate enables, the link guards, the input
+  ports' epoch counts and the crossbar outputs. By the summary's estimate 17 of the 36 failing kinds, with
+  12,948 endpoints, fail only because abc leaves a net that fans out into another module's instances
+  unbuffered, and the worst would then be -192 ps. The microarchitecture document, section "Router timing",
+  lists the failing paths of the run before the allocation stage changes by module. The router's synthesis
+  and timing take 26 to 41 minutes, and OpenSTA needs up to 14 GB.
 - The pool check of cj_credit_mgr uses `link_up_i` without a register, so `can_send` follows the link-up pin
-  in the same cycle, and with the 1,042 ps input budget the router's worst paths started there before the
-  credit check moved to the input pick. False-pathing `link_up_i` on that earlier netlist, as an experiment,
-  improved the worst slack by 654 ps but left the same 33,480 endpoints failing.
+  in the same cycle, and with the 1,042 ps input budget the router's worst paths start there, before and after
+  the credit check moved to the input pick. False-pathing `link_up_i` on an earlier netlist, as an experiment,
+  improved the worst slack by 654 ps but left the same 33,480 endpoints failing. Registering the link state
+  in the credit manager has not been tried.
 - The allocation stage was changed twice on each of its long paths. In cj_vc_alloc, finding the largest age
   key from one-hot codes made the output pick worse and was taken back, selecting the acquired output VC from
   the one-hot grant took it from -587 ps to -201 ps, and registering the VC grant with thermometer-coded ranks
