@@ -28,24 +28,16 @@ package cj_test_cfg_pkg;
 
   // Product node with a 16-entry tracking table and reorder buffer, small enough to fill and
   // time out in a short run and to prove at
-  localparam cfg_t TrackCfg = '{
-      num_ports: 32,
-      num_vcs: 6,
-      num_terminals: 8,
-      deep_first: 23,
-      deep_last: 30,
-      loop_port: 31,
-      shallow_depth: 64,
-      deep_depth: 512,
-      eject_depth: 40,
-      column_depth: 8,
-      subswitch: 4,
-      track_entries: 16,
-      reorder_lines: 16,
-      target_entries: 64,
-      filter_buckets: 8,
-      macro_bits: 4096
-  };
+  function automatic cfg_t track_cfg();
+    cfg_t cfg;
+    cfg = DefaultCfg;
+    cfg.track_entries = 16;
+    cfg.reorder_lines = 16;
+    cfg.filter_buckets = 8;
+    return cfg;
+  endfunction
+
+  localparam cfg_t TrackCfg = track_cfg();
 
   // One router of a four-router group: terminals 0 to 7, local ports 8 to 10 to the other three
   // routers in router order, global ports 23 and 24, and the loopback. Global link j of the
