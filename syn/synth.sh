@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Synthesizes cj_dfr (or SYN_TOP from SYN_FILES) for ASAP7 and times it at the slow corner
+# Synthesizes cj_dfr (or SYN_TOP from SYN_FILES) for ASAP7, buffers it and times it at the slow corner
 set -euo pipefail
 out=${1:?usage: synth.sh build-folder}
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 
-for tool in yosys sta python3; do
+for tool in yosys openroad python3; do
   command -v $tool > /dev/null || { echo "synth: $tool not found"; exit 1; }
 done
 platform=${FLOW_HOME:?synth: FLOW_HOME not set}/platforms/asap7
@@ -33,15 +33,20 @@ export SYN_CELL_LIBS=$cells SYN_MACRO_LIBS=$macros SYN_OUT=$out
 export SYN_SEQ_LIB=$(ls "$out"/lib/asap7sc7p5t_SEQ_RVT_SS_*.lib)
 export SYN_KOGGE_STONE=$FLOW_HOME/platforms/common/lcu_kogge_stone.v
 
-# Elaborate with hierarchy, then merge the per-instance copies read_slang makes
-echo "synth: elaborating ${SYN_TOP:-cj_dfr}"
-yosys -q -l "$out/elab.log" -c "$here/elab.tcl" > /dev/null
-python3 "$here/dedup.py" "$out/elab.il" "$out/dedup.il" | tee "$out/dedup.log"
+# Elaborate with hierarchy, then merge the per-instance copies read_slang makes. SYN_TIMING_ONLY=1
+# times the netlist of an earlier run again.
+if [ "${SYN_TIMING_ONLY:-0}" != 1 ]; then
+  echo "synth: elaborating ${SYN_TOP:-cj_dfr}"
+  yosys -q -l "$out/elab.log" -c "$here/elab.tcl" > /dev/null
+  python3 "$here/dedup.py" "$out/elab.il" "$out/dedup.il" | tee "$out/dedup.log"
 
-echo "synth: mapping to ASAP7 cells"
-yosys -q -l "$out/synth.log" -c "$here/synth.tcl" > /dev/null
+  echo "synth: mapping to ASAP7 cells"
+  yosys -q -l "$out/synth.log" -c "$here/synth.tcl" > /dev/null
+fi
+[ -s "$out/${SYN_TOP:-cj_dfr}.v" ] || { echo "synth: no netlist in $out"; exit 1; }
 
-echo "synth: timing at the slow corner"
-sta -no_init -no_splash -exit "$here/sta.tcl" > "$out/sta.log" 2>&1 || { tail -20 "$out/sta.log"; exit 1; }
+echo "synth: buffering with repair_design and timing at the slow corner"
+rm -f "$out/timing.rpt"
+openroad -no_init -no_splash -exit "$here/timing.tcl" > "$out/timing.log" 2>&1 || { tail -20 "$out/timing.log"; exit 1; }
 
 python3 "$here/summary.py" "$out"

@@ -1,0 +1,129 @@
+set out $::env(SYN_OUT)
+set here [file dirname [info script]]
+set top [expr {[info exists ::env(SYN_TOP)] ? $::env(SYN_TOP) : "cj_dfr"}]
+set platform $::env(FLOW_HOME)/platforms/asap7
+
+# The first Liberty file read sets the units of the SDC. The cells are in ps and fF and the
+# macros in ns and pF, so the cells go first.
+source $platform/liberty_suppressions.tcl
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach lib $::env(SYN_CELL_LIBS) {
+  read_liberty $lib
+}
+foreach lib $::env(SYN_MACRO_LIBS) {
+  read_lef $platform/lef/[file rootname [file tail $lib]].lef
+  read_liberty $lib
+}
+read_verilog $out/$top.v
+link_design $top
+read_sdc $here/cj_dfr.sdc
+source $platform/setRC.tcl
+
+# Data pins only before placement, so recovery and removal at the asynchronous resets are left out
+set sta_recovery_removal_checks_enabled 0
+
+proc design_counts {} {
+  return [list [sta::network_leaf_instance_count] [expr {round([rsz::design_area] * 1e12)}] \
+    [sta::max_slew_violation_count] [sta::max_capacitance_violation_count]]
+}
+
+# Buffering and sizing with the flow's settings: one tie cell per load, then repair_design
+# against the slew and capacitance limits (the cells set no fanout limit). Nothing is placed, so
+# wires have no length and the wire RC does not enter the figures. Without placement plain
+# repair_design only resizes and leaves slew violations, so we use its pre-placement mode, which
+# buffers by gain.
+set before [design_counts]
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+repair_tie_fanout -separation 0 [get_lib_pins */TIELOx1_ASAP7_75t_R/L]
+repair_tie_fanout -separation 0 [get_lib_pins */TIEHIx1_ASAP7_75t_R/H]
+repair_design -pre_placement
+write_verilog $out/$top.repaired.v
+
+set report $out/timing.rpt
+set file [open $report w]
+puts $file "== repair"
+foreach name {cells area_um2 slew_violations cap_violations} count_before $before \
+  count_after [design_counts] {
+  puts $file "$name $count_before $count_after"
+}
+puts $file "== unclocked"
+close $file
+check_setup -verbose -no_clock >> $report
+set file [open $report a]
+puts $file "== wns"
+close $file
+report_wns -max -digits 0 >> $report
+set file [open $report a]
+puts $file "== tns"
+close $file
+report_tns -max -digits 0 >> $report
+
+# Endpoints of one register or port bus form a kind. We list the worst slack and the failing
+# count of every kind and the worst path of the worst kinds, so that one wide failing bus does
+# not fill the report on its own.
+set worst [dict create]
+set failing [dict create]
+set total 0
+foreach pin [sta::endpoints] {
+  set slack [sta::endpoint_slack $pin core_clock max]
+  if {$slack > 1e20} {
+    continue
+  }
+  incr total
+  regsub {/[^/\[\]]+$} [get_full_name $pin] {} kind
+  regsub {_[A-Za-z0-9]+x[0-9]+(p[0-9]+)?_ASAP7.*$} $kind {} kind
+  regsub -all {\[[0-9]+\]} $kind {[*]} kind
+  if {![dict exists $worst $kind] || $slack < [lindex [dict get $worst $kind] 0]} {
+    dict set worst $kind [list $slack $pin]
+  }
+  dict incr failing $kind [expr {$slack < 0}]
+}
+set kinds [lsort -real -index 1 [lmap {kind entry} $worst {list $kind [lindex $entry 0]}]]
+
+set file [open $report a]
+puts $file "== counts"
+puts $file "endpoints $total"
+puts $file "failing [sta::endpoint_violation_count max]"
+puts $file "== kinds"
+foreach item $kinds {
+  lassign $item kind slack
+  puts $file [format "%.0f %d %s" $slack [dict get $failing $kind] $kind]
+}
+puts $file "== paths"
+close $file
+foreach item [lrange $kinds 0 59] {
+  set kind [lindex $item 0]
+  set file [open $report a]
+  puts $file "kind $kind"
+  close $file
+  report_checks -path_delay max -to [lindex [dict get $worst $kind] 1] -format full -fields {fanout} \
+    -digits 0 >> $report
+}
+
+# Paths straight from an input pin to an output pin, worst slack per pair of buses
+set buses [dict create]
+foreach port [all_inputs] {
+  dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
+}
+set through [dict create]
+dict for {bus ports} $buses {
+  if {[string match *clk_i* $bus] || $bus eq "rst_ni"} {
+    continue
+  }
+  foreach path_end [find_timing_paths -from $ports -to [all_outputs] -group_path_count 100000 \
+    -endpoint_path_count 1] {
+    set pair [list $bus [regsub {\[[0-9]+\]$} [get_full_name [get_property $path_end endpoint]] {}]]
+    set slack [get_property $path_end slack]
+    if {![dict exists $through $pair] || $slack < [dict get $through $pair]} {
+      dict set through $pair $slack
+    }
+  }
+}
+set file [open $report a]
+puts $file "== through"
+dict for {pair slack} $through {
+  puts $file [format "%.0f %s %s" $slack {*}$pair]
+}
+puts $file "== end"
+close $file
