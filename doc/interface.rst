@@ -437,9 +437,10 @@ Initiator ports
 
 Each AXI burst (INCR, WRAP or FIXED, any size up to 32 bytes, aligned or not) is split into line requests,
 one per 64-byte line touched, where consecutive beats in one line share a request. FIXED bursts make one
-request per beat. Each line request takes a tracking-table entry before it is sent, so the port stalls
-(AWREADY or ARREADY low) while the table is full. A read request always fetches the whole line. A write
-request carries the byte mask of the line built from the WSTRB of its beats.
+request per beat. Each line request takes a tracking-table entry before it is sent. AR and AW each hold one
+accepted request ahead of the burst being split, so while the table is full the port takes at most one more
+request on each of AR and AW and then stalls (AWREADY or ARREADY low). A read request always fetches the
+whole line. A write request carries the byte mask of the line built from the WSTRB of its beats.
 
 For example, a WRAP read of four 32-byte beats at offset 0x60 wraps at a 128-byte boundary and touches
 0x60, 0x00, 0x20 and 0x40. That is three line requests: line 0x40 (beat 0), line 0x00 (beats 1 and 2) and
@@ -447,6 +448,9 @@ line 0x40 again (beat 3). An INCR write of three 16-byte beats starting at 0x38 
 and makes two line requests, the first with mask bits 56 to 63 of line 0x00 and the second with mask bits 0
 to 31 of line 0x40. Each of them carries one data flit, the upper half of its line for the first and the
 lower half for the second.
+
+AWREADY, ARREADY and WREADY follow from registers of the endpoint and ``CTRL.ENABLE`` only. No AXI output of
+an initiator or memory port depends on an AXI input in the same cycle.
 
 Order and responses
 ~~~~~~~~~~~~~~~~~~~

@@ -1,12 +1,14 @@
-// We take one AR or AW burst at a time, decode its node ID and walk it one 64-byte line per
-// step. A read line leaves at once, a write line collects its W beats into a byte mask and
-// two data words first. Consecutive beats in one line share a line request, except that every
-// FIXED beat makes its own.
+// AR and AW are each taken into a one-entry slot, so every ready flag of the port depends on
+// registers only. We walk one burst at a time from the slots, decode its node ID and split it
+// into 64-byte lines. A read line leaves at once, a write line collects its W beats into a byte
+// mask and two data words first. Consecutive beats in one line share a line request, except
+// that every FIXED beat makes its own.
 module cj_ep_split #(
     parameter type axi_req_t = cj_pkg::axi_req_t
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
+    input  logic                                             started_i,
     /* verilator lint_off UNUSEDSIGNAL */  // decode fields and enable, AXI request fields
     input  cj_pkg::router_cfg_t                              cfg_i,
     input  axi_req_t                                         axi_req_i,
@@ -54,7 +56,6 @@ module cj_ep_split #(
   ep_line_t                       out_q;
   logic     [ 2*AxiDataWidth-1:0] out_data_q;
 
-  logic                           live_q;
   logic                           prefer_write_q;
   logic                           take_ar;
   logic                           take_aw;
@@ -63,14 +64,49 @@ module cj_ep_split #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           out_free;
 
-  // Burst pick, with ready held low through reset by live_q
+  // Address slots
+  // A slot takes a new request while it is empty or handing its burst on. The start flop holds
+  // ready low until the first cycle after reset.
+  logic                           ar_full_q;
+  logic                           aw_full_q;
+  axi_ax_t                        ar_q;
+  axi_ax_t                        aw_q;
+  logic                           ar_load;
+  logic                           aw_load;
+
+  assign ar_ready_o = started_i && cfg_i.enable && (!ar_full_q || take_ar);
+  assign aw_ready_o = started_i && cfg_i.enable && (!aw_full_q || take_aw);
+  assign ar_load = ar_ready_o && axi_req_i.ar_valid;
+  assign aw_load = aw_ready_o && axi_req_i.aw_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_full_q <= 1'b0;
+      aw_full_q <= 1'b0;
+    end else begin
+      if (ar_load || take_ar) begin
+        ar_full_q <= ar_load;
+      end
+      if (aw_load || take_aw) begin
+        aw_full_q <= aw_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      ar_q <= axi_req_i.ar;
+    end
+    if (aw_load) begin
+      aw_q <= axi_req_i.aw;
+    end
+  end
+
+  // Burst pick
   assign out_free = !out_valid_q || line_ready_i;
-  assign take_ar = live_q && !busy_q && cfg_i.enable && axi_req_i.ar_valid
-      && (!axi_req_i.aw_valid || !prefer_write_q);
-  assign take_aw = live_q && !busy_q && cfg_i.enable && axi_req_i.aw_valid && !take_ar;
-  assign ar_ready_o = take_ar;
-  assign aw_ready_o = take_aw;
-  assign ax = take_aw ? axi_req_i.aw : axi_req_i.ar;
+  assign take_ar = !busy_q && ar_full_q && (!aw_full_q || !prefer_write_q);
+  assign take_aw = !busy_q && aw_full_q && !take_ar;
+  assign ax = take_aw ? aw_q : ar_q;
 
   // Node decode
   node_id_t node;
@@ -156,16 +192,16 @@ module cj_ep_split #(
     end
   end
 
-  // A write line closes on its last beat, a read line as soon as it is reached
-  assign w_take = busy_q && write_q && axi_req_i.w_valid
-      && (9'(beat_count_q) + 9'd1 < line_beats || out_free);
-  assign w_ready_o = w_take;
+  // A write line closes on its last beat, a read line as soon as it is reached. WREADY waits for
+  // the line register to be empty before the last beat of a line, rather than for the line
+  // being taken, so it never follows the tracking table in the same cycle.
+  assign w_ready_o = busy_q && write_q && (9'(beat_count_q) + 9'd1 < line_beats || !out_valid_q);
+  assign w_take = w_ready_o && axi_req_i.w_valid;
   assign line_done = busy_q && (write_q ? (w_take && 9'(beat_count_q) + 9'd1 == line_beats)
                                         : out_free);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q         <= 1'b0;
       busy_q         <= 1'b0;
       prefer_write_q <= 1'b0;
       out_valid_q    <= 1'b0;
@@ -188,7 +224,6 @@ module cj_ep_split #(
       beat_count_q   <= '0;
       mask_q         <= '0;
     end else begin
-      live_q <= 1'b1;
       if (line_ready_i) begin
         out_valid_q <= 1'b0;
       end
@@ -270,13 +305,17 @@ module cj_ep_split #(
   assign line_o       = out_q;
   assign line_data_o  = out_data_q;
   assign decerr_o     = (take_ar || take_aw) && !node_ok;
-  assign idle_o       = !busy_q && !out_valid_q;
+  assign idle_o       = !busy_q && !out_valid_q && !ar_full_q && !aw_full_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_line_held :
   assert property (line_valid_o && !line_ready_i |=> line_valid_o && $stable(line_o));
+  a_ar_slot_held :
+  assert property (ar_full_q && !take_ar |=> ar_full_q && $stable(ar_q));
+  a_aw_slot_held :
+  assert property (aw_full_q && !take_aw |=> aw_full_q && $stable(aw_q));
   a_beats_fit :
   assert property (busy_q |-> line_beats != '0 && line_beats <= 9'd64);
   logic [BurstLinesWidth-1:0] emitted_q;

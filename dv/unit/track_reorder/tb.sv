@@ -740,6 +740,10 @@ module tb;
     ar_have = 0;
     rx_flits.delete();
     tx_flits.delete();
+    // Cleared here so that tx_line has a second writer. Otherwise Verilator 5.052 keeps it as
+    // a local of the network process, and a head sent a cycle after its response was queued
+    // finds it null.
+    tx_line = null;
     foreach (pending[k]) pending[k].stale = 1;
     all_lines.delete();
     read_sent = read_lines.size();
