@@ -5,7 +5,7 @@ import sys
 from collections import OrderedDict
 from pathlib import Path
 
-SECTIONS = ("repair", "unclocked", "wns", "tns", "counts", "kinds", "paths", "end")
+SECTIONS = ("repair", "unclocked", "wns", "tns", "counts", "kinds", "paths", "through", "end")
 SHOWN_PAIRS = 20
 
 
@@ -174,6 +174,16 @@ def main(out):
           "(worst slack, failing endpoints of those kinds)")
     for (start, end), (slack, count, _) in sorted(pairs.items(), key=lambda item: item[1][0])[:SHOWN_PAIRS]:
         print(f"  {slack:7.0f}  {start} -> {end}  ({count})")
+
+    through = []
+    for line in found["through"]:
+        m = re.match(r"^(-?\d+) (\S+) (\S+)$", line.strip())
+        if not m:
+            fail(f"unparsed input-to-output line: {line.strip()}")
+        through.append((int(m.group(1)), m.group(2), m.group(3)))
+    print(f"\n{len(through)} pairs of input and output buses joined by a combinational path (worst slack)")
+    for slack, source, target in sorted(through):
+        print(f"  {slack:7d}  {source} -> {target}")
 
     print("\nworst path")
     print("\n".join(paths[0]["lines"]))
