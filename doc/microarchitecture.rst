@@ -382,6 +382,13 @@ so response space is reserved at issue and the response class always sinks. Entr
 and while the FIFO is empty after reset a never-used counter hands out fresh indices, so we don't need an
 initialization sweep. Each allocation bumps the entry's 7-bit generation.
 
+The split (cj_ep_split) takes AR and AW into one-entry slots and starts a burst from a slot in the next cycle,
+so AWREADY and ARREADY come from the slot flags and never follow a valid. A slot takes the next request while
+its burst starts, which keeps one burst every other cycle for single-line reads as before. WREADY comes from
+the burst state alone. Before the last beat of a line it waits for the line register to be empty, instead of
+for the line being taken, so it does not follow the tracking table's ready in the same cycle. A write line
+costs two or three flits on the link anyway, so this does not limit writes.
+
 Per AXI ID and direction, entries form a linked list in issue order. The list gives the order in which
 responses are returned and lets a burst be followed from line to line.
 
@@ -479,7 +486,8 @@ A few cases needed thought:
   the section busy, so a W beat that leads its AW simply waits.
 * The split, the reorder buffer and the target side raise their ready flags in the first cycle after reset,
   which takes one clock edge. Every gate is held open during reset and for one cycle after it, using one
-  start flop on the free-running clock that cj_endpoint keeps and hands to the initiator. The gates are open in reset for the same reason as the
+  start flop on the free-running clock that cj_endpoint keeps and hands to the initiator. The split takes
+  that flop for its AWREADY and ARREADY too, in place of a start flop of its own. The gates are open in reset for the same reason as the
   column-buffer gates, so that a reset held from time zero reaches the flops in simulation.
 * The bellow of the reorder data memory can keep a write for one cycle after the last data flit, with
   nothing else pending. A write can only sit in the bellow if the cycle before had a write or a read. A read
@@ -564,17 +572,15 @@ takes a transfer while the logic behind it is in reset.
 Synthesis and timing
 --------------------
 
-``make synth`` maps the whole product cj_dfr to the ASAP7 cells of the flow's platform and times it with
-OpenSTA at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the RTL with read_slang and
-``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions. The design is
-never flattened. read_slang writes one module per instance, and ``syn/dedup.py`` merges the copies that are
-identical once their children are merged. The 2,756 module instances of cj_dfr come down to 85 distinct
-modules, each mapped once, and OpenSTA links the hierarchical netlist. Yosys uses one core and stays near
-2 GB. For cj_router (4.2 million cells) mapping took 15 to 31 minutes and OpenSTA 11 minutes, depending
-on the load of the machine, with a peak of 13.9 GB, so the router must be timed on a machine with that much
-memory free. The whole cj_dfr
-takes well over an hour. ``SYN_PARAMS`` sets top parameters of a unit timed alone, for example
-``SYN_PARAMS=PortIndex=23`` for an input port with the 512-flit buffer.
+``make synth`` maps the whole product cj_dfr to the ASAP7 cells of the flow's platform with Yosys, buffers
+and sizes the netlist with OpenROAD's ``repair_design``, and times it with OpenSTA, inside the same OpenROAD
+run, at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the RTL with read_slang and
+``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions. read_slang
+writes one module per instance, and ``syn/dedup.py`` merges the copies that are identical once their children
+are merged. The 2,756 module instances of cj_dfr come down to 85 distinct modules, each mapped once. Yosys
+uses one core and stays near 2 GB. OpenROAD flattens the netlist when it links it. ``SYN_PARAMS`` sets top
+parameters of a unit timed alone, for example ``SYN_PARAMS=PortIndex=23`` for an input port with the
+512-flit buffer, and ``SYN_TIMING_ONLY=1`` repeats the OpenROAD step on the netlist of an earlier run.
 
 =============================================  ============  ==================================================
 Memory                                         Shape         Synthesized as
@@ -591,38 +597,118 @@ The register-file macro gives its read data for one cycle only, so the wrapper k
 word until the next read, as the flop model does. The 512-word arrays are the input lists and route files of
 the deep ports and the tracking-table arrays of the endpoints.
 
-The timing is taken before placement, so clocks are ideal, there are no wire loads and only data pins are
-timed. abc is given the driving cell and load of the flow (BUFx2 and 3.9 fF), so it buffers wide fanouts
-and sizes the gates on long paths after mapping. Without that a select line of a few hundred loads was timed
-behind a single NAND2x1 at about 1.5 ns. The reset is false-pathed and recovery and removal checks are off,
-because the reset tree is not buffered yet. Every input and output has 1,042 ps (40% of the cycle) outside
-the block, which leaves 1,562 ps from a pin to the first flop and 520 ps for a path that passes from an input
-straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone, which has no
-outside delay because it comes straight from the cj_regs flops.
-Flops are named after the register bit they hold (``stage_group_q[3]_reg``), and the endpoints of one
-register or port bus, over every bit and instance index, form a kind. OpenSTA lists the worst slack and the
-failing count of every kind and reports the worst path of the 60 worst kinds, because a plain list of the
-worst endpoints was filled by one wide bus. ``syn/summary.py`` prints the worst and total negative slack,
-the failing endpoints per module instance and the worst path of the 15 worst kinds. It fails when a report,
-a section or a count is missing, or when a path cannot be parsed.
+Yosys's abc is given the driving cell and load of the flow (BUFx2 and 3.9 fF), so it buffers and sizes
+inside each module. It maps every module alone, so a net that leaves one module and fans out into many
+instances of another kept a single driver (a credit manager drove ``can_send`` into 197 loads of the switch
+allocator, see `Router timing`_). The OpenROAD step fixes that the way the flow does before it times a
+placed design. It reads the cells and macros with their LEF views, takes the platform's wire RC and its
+``dont_use`` list (the x1p, xp, SDF and ICG cells), gives every tie-cell load its own TIEHI or TIELO
+(``repair_tie_fanout``), and runs ``repair_design`` against the slew and capacitance limits of the
+Liberty files, across module boundaries because the netlist is flat by then. The cells set no fanout
+limit. Nothing is placed, so wires have no length and the wire RC does not enter the figures.
 
-abc maps each module alone. It buffers a net inside the module, but a net that leaves one module and fans
-out into many child instances of another keeps a single driver, for example the gate in a credit manager
-that drives 197 loads in the switch allocator (see `Router timing`_). The summary counts a failing kind apart when its
-worst path would pass with every such net (more than 16 loads, crossing a module boundary) at 50 ps per
-factor of ten in fanout, which is about what abc's buffer trees give inside a module. This is an estimate
-for sorting the failures, not a timing figure. Flattening the modules below about 10,000 gates into their
-parents would let abc see those loads, but abc had not finished the flattened switch allocator after 8
-minutes (89 s with hierarchy), so the flow keeps the hierarchy.
+Plain ``repair_design`` needs placement to build its buffer trees. On the endpoint netlist it only resized
+51 gates and left a 371 ps slew against the 320 ps limit. With ``-pre_placement`` it buffers by gain
+instead, and that is what the flow runs. On the same netlist it inserted 27,275 buffers on 29,409 nets
+(5.5% more area) and left no slew or capacitance violation. The worst slack of the endpoint went from +41 ps
+to +18 ps, because the buffers add a stage on each wide net that abc had left to a single BUFx2.
+
+Clocks are ideal and only data pins are timed. The reset is false-pathed and recovery and removal checks are
+off, because the reset tree is not buffered yet. Every input and output has 1,042 ps (40% of the cycle)
+outside the block, which leaves 1,562 ps from a pin to the first flop and 520 ps for a path that passes
+from an input straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone,
+which has no outside delay because it comes straight from the cj_regs flops.
+
+Flops are named after the register bit they hold (``stage_group_q[3]_reg``), and the endpoints of one
+register or port bus, over every bit and instance index, form a kind. The report lists the worst slack and
+the failing count of every kind and the worst path of the 60 worst kinds, because a plain list of the worst
+endpoints was filled by one wide bus. It also lists every pair of input and output buses joined by a
+combinational path, with its worst slack. ``syn/summary.py`` prints the repair counts, the worst and total
+negative slack, the failing endpoints, and the worst paths grouped by the module or pin bus where they start
+and end. It fails when the report, a section or a count is missing, when a path cannot be parsed or when
+OpenROAD reported an error.
+
+For the endpoint, Yosys took 6 minutes and the OpenROAD step 9 (3 for reading and repair, 6 for the report),
+with a peak of 1.4 GB. OpenROAD holds about 5 KB per cell of the flat netlist, so cj_router (4.2 million
+cells from Yosys, more after repair) would need about 24 GB and has not been run through the new step. Its
+figures below come from the earlier flow, which timed the hierarchical netlist with OpenSTA alone in 11
+minutes and 13.9 GB, after 15 to 31 minutes of mapping. The whole cj_dfr (the router, eight endpoints, the
+registers and the loopback, about 6.3 million cells) would need about 35 GB in OpenROAD, or around 20 GB
+for OpenSTA alone on the hierarchical netlist without the repair step, and well over an hour of mapping. It
+has not been run.
+
+Timing across units
+~~~~~~~~~~~~~~~~~~~
+
+A unit timed alone gives its ports the 40% budget whatever drives them. Where that says too little, we time
+a slice of the design with the real logic on both sides. The slices are small wrappers in ``syn/``, listed
+with the RTL in ``syn/slices.f``:
+
+=======================  =====================================================================================
+Wrapper                  Contents
+=======================  =====================================================================================
+``cj_syn_counters``      one cj_endpoint and cj_regs. The endpoint's event flops drive the counter inputs of
+                         all eight terminals, so the shared sums and the interrupt logic see flops on every
+                         input, and cj_regs drives the endpoint's ``cfg_i``.
+``cj_syn_progressive``   cj_ugal and ``Ports`` input ports from ``FirstPort`` (default one port, port 8), with
+                         the re-evaluation table of cj_ugal on ``reeval_i``.
+=======================  =====================================================================================
+
+Both slices meet the clock with room to spare, so cj_regs_counters, cj_progressive and cj_ugal were left as
+they are. The figures come from ``make synth SYN_FILES=syn/slices.f`` with ``SYN_TOP`` set to the wrapper, and
+the slack of the named paths from an OpenSTA query on its repaired netlist:
+
+==========================================================  ===========  ========  =========
+Path                                                        Slice        Arrival   Slack
+==========================================================  ===========  ========  =========
+endpoint event flop to the route-drop sum register          counters     1,005 ps  +1,590 ps
+endpoint event flop to its own counter                      counters     732 ps    +1,838 ps
+cj_regs configuration flops to the endpoint's route pick    counters     2,216 ps  +369 ps
+cj_ugal table through cj_progressive to the input list      progressive  1,422 ps  +1,174 ps
+cj_ugal table through cj_progressive to ``rx_head_port_o``  progressive  1,168 ps  +394 ps
+==========================================================  ===========  ========  =========
+
+The path to ``rx_head_port_o`` is judged against the output budget, because the router logic behind it is
+being rebuilt. The configuration path had +439 ps in the endpoint timed alone, where ``cfg_i`` arrives at the
+clock edge, so the clock-to-output of the cj_regs flops and their buffering cost 70 ps. In the slice the table
+of cj_ugal feeds one input port. In the router it feeds 23, and the larger buffer tree adds one or two buffer
+stages (30 to 40 ps each in these runs) to both progressive paths, which their slack covers. The worst paths
+left in the slices start at pins that keep their unit budget: ``sleep_ack_i`` into the sleep time base of
+cj_regs (+250 ps) and ``link_up_i`` through the input port to its clock-gate enable ``active_o`` (+79 ps).
+
+Endpoint timing
+~~~~~~~~~~~~~~~
+
+The split used to raise AWREADY and ARREADY from AWVALID and ARVALID, and WREADY from WVALID, in the same
+cycle, so a path ran from ``slv_req_i`` through the burst pick to ``slv_resp_o``. With both port budgets it
+had 520 ps, and it passed by 41 ps in the earlier flow and by 18 ps after repair. The split now takes AR and
+AW into slots (see `Request side and tracking table`_), and the endpoint's report lists no pair of AXI buses
+joined by a combinational path. The only pass-through left is ``cfg_i`` to ``slv_resp_o`` (the enable into the
+ready flags), with 1,404 ps to spare.
+
+================  =================  ===================  ===========  =================================================
+Netlist           Cells              Area                 Worst slack  Worst path
+================  =================  ===================  ===========  =================================================
+before the slots  249,827 / 288,862  61,134 / 65,026 µm²  +18 ps       ``slv_req_i`` through the split to ``slv_resp_o``
+with the slots    250,412 / 289,494  61,233 / 65,131 µm²  +307 ps      ``estimate_i`` to the inject stage
+================  =================  ===================  ===========  =================================================
+
+Cells and area are given from Yosys and after repair. The first row is ``make synth SYN_TOP=cj_endpoint
+SYN_FILES=rtl/endpoint.f SYN_TIMING_ONLY=1`` on a netlist mapped from the RTL before the change, the second
+the same target in full. No endpoint fails in either run (46,340 and 46,502 timed endpoints). The split's
+ready flags now reach ``slv_resp_o`` with 623 ps to spare. ``estimate_i`` leaves the broadcast flops of
+cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
 
 Router timing
 ~~~~~~~~~~~~~
 
-The router misses the clock. After the allocation stage registered its VC grant and moved the credit check to
+The router misses the clock. These runs predate the repair step, so abc's buffering is all they have, and
+the summary then estimated which failures a buffered cross-module net would remove, at 50 ps per factor of
+ten in fanout. After the allocation stage registered its VC grant and moved the credit check to
 the switch input pick, ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` gave a worst slack of -946 ps
 and a total of -2,820,668 ps, with 14,847 of 762,916 endpoints failing. Its worst paths run from ``link_up_i``
 through ``can_send`` into the registers of the switch input picks, and about 13,000 of the failing endpoints
-would pass with the nets that fan out into other modules buffered, by the summary's estimate. The run before
+would pass with the nets that fan out into other modules buffered, by that estimate. The run before
 those changes is described below. It gave a worst slack of
 -1,510 ps and a total of -31,252,676 ps, with 33,405 of 760,964 timing endpoints failing. Every failing
 path runs through switch allocation. It starts at a credit manager's counters, at the pool sizes of
@@ -676,5 +762,5 @@ input ports, which are not among the worst kinds.
 The module boundaries cost time on wide nets. Each credit manager drives ``can_send`` into 197 loads of the switch
 allocator through one OR2x2 at 497 ps (an INVx1 at 942 ps in the run before, which abc mapped differently),
 and the time base register reaches the 64 input and output ports through one INVx1 with 257 loads at
-1,082 ps, which leaves the sleep request with only +219 ps. By the summary's estimate no failing kind would
+1,082 ps, which leaves the sleep request with only +219 ps. By the same estimate no failing kind would
 pass with those nets buffered, so the failures are logic depth.
