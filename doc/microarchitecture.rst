@@ -671,8 +671,9 @@ cj_ugal table through cj_progressive to ``rx_head_port_o``  progressive  1,168 p
 The path to ``rx_head_port_o`` is judged against the output budget, because the router logic behind it is
 being rebuilt. The configuration path had +439 ps in the endpoint timed alone, where ``cfg_i`` arrives at the
 clock edge, so the clock-to-output of the cj_regs flops and their buffering cost 70 ps. In the slice the table
-of cj_ugal feeds one input port. In the router it feeds 23, and the larger buffer tree adds one or two buffer
-stages (30 to 40 ps each in these runs) to both progressive paths, which their slack covers. The worst paths
+of cj_ugal feeds one input port, and in the router it feeds 23. With four ports (``SYN_PARAMS=Ports=4``)
+repair_design added one buffer stage on the table, and the two progressive paths lost 22 ps and 23 ps (+1,152
+ps and +371 ps). A tree for 23 ports needs about one stage more, which their slack covers. The worst paths
 left in the slices start at pins that keep their unit budget: ``sleep_ack_i`` into the sleep time base of
 cj_regs (+250 ps) and ``link_up_i`` through the input port to its clock-gate enable ``active_o`` (+79 ps).
 
