@@ -71,6 +71,13 @@ module bellow_env #(
   int unsigned             cycle;
   int unsigned             write_history[    $];
 
+  // Stream data per VC in write order, and the read under check
+  logic        [Width-1:0] vc_written   [    2] [$];
+  int unsigned             plan_wr_vc;
+  bit                      plan_rd_stream;
+  bit                      order_valid;
+  logic        [Width-1:0] order_expect;
+
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;
     for (int i = 0; i < Width; i += 32) word[i+:32] = $urandom();
@@ -89,6 +96,7 @@ module bellow_env #(
     for (int b = 0; b < 2; b++) begin
       free_slots[b].delete();
       vc_queue[b].delete();
+      vc_written[b].delete();
       next_bank[b] = 0;
       for (int i = 0; i < Half; i++) free_slots[b].push_back(unsigned'(i * 2 + b));
     end
@@ -115,7 +123,9 @@ module bellow_env #(
     wr_data = '0;
     plan_wr = 0;
     plan_rd = 0;
+    plan_rd_stream = 0;
     expect_valid = 0;
+    order_valid = 0;
     write_history.delete();
     // Slot contents survive a reset but a write still in the bellow does not
     for (int i = 0; i < Depth; i++) written[i] = 0;
@@ -155,6 +165,9 @@ module bellow_env #(
         check(written[plan_rd_addr], "read of a slot never written");
         expect_data = model[plan_rd_addr];
       end
+      order_valid = plan_rd && plan_rd_stream;
+      if (order_valid) order_expect = vc_written[1].pop_front();
+      if (plan_wr && traffic == TrafficStream) vc_written[plan_wr_vc].push_back(wr_data);
       if (plan_wr) begin
         model[plan_wr_addr] = wr_data;
         written[plan_wr_addr] = 1;
@@ -184,9 +197,11 @@ module bellow_env #(
           if (vc_queue[0].size() < hold) begin
             slot = stream_alloc(0);
             if (slot >= 0) vc_queue[0].push_back(unsigned'(slot));
+            plan_wr_vc = 0;
           end else begin
             slot = stream_alloc(1);
             if (slot >= 0) vc_queue[1].push_back(unsigned'(slot));
+            plan_wr_vc = 1;
           end
           plan_wr = slot >= 0;
           plan_wr_addr = unsigned'(slot);
@@ -202,6 +217,7 @@ module bellow_env #(
       if (avoid_valid) avoids++;
       if (conflict) conflicts++;
       plan_rd = 0;
+      plan_rd_stream = 0;
       case (traffic)
         TrafficRandom: begin
           if ($urandom_range(99) < 70) begin
@@ -236,6 +252,7 @@ module bellow_env #(
             if (cycle + 1 >= written_at[slot] + read_delay
                 && !(avoid_valid && slot[0] == avoid_bank)) begin
               plan_rd = 1;
+              plan_rd_stream = 1;
               plan_rd_addr = slot;
               void'(vc_queue[1].pop_front());
               free_slots[slot%2].push_back(slot);
@@ -249,8 +266,13 @@ module bellow_env #(
     rate = (stream_cycles == 0) ? 0.0 : real'(reads) / real'(stream_cycles);
     // Let the last planned accesses finish without new ones
     plan_wr = 0;
+    plan_rd_stream = 0;
     next_wr_valid = 0;
   endtask
+
+  // The streaming VC reads its flits in the order it wrote them
+  a_vc_order :
+  assert property (@(posedge clk_i) disable iff (!rst_n) order_valid |=> rd_data == $past(order_expect));
 
   initial begin
     errors = 0;
