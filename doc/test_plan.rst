@@ -399,9 +399,73 @@ of memory and the script 2.9 GB.
 Formal
 ------
 
-The formal runs that the requirements ask for are not built yet. They will prove, at small sizes, credit conservation on one port with two VCs,
-the bellow's ordering, and tag uniqueness with response reservation in the tracking table. Each property is
-also written as concurrent SVA and run in simulation.
+``make formal`` runs SymbiYosys on small configurations of the units whose ordering and ownership
+simulation checks least directly. Each proof wraps the RTL in a harness (``formal/*.sv``) that plays the
+units around it under the rules of the interface specification and states the properties as immediate
+assertions, because sby takes no implications or sequences. The same properties are written a second time
+as concurrent SVA in checkers bound into the unit tests, so they also run in every Verilator build that
+compiles those checkers. The RTL is read with ``SYNTHESIS`` defined, so its own assertion blocks are left
+out and the RAM wrappers become flops at these sizes.
+
+Property proofs
+~~~~~~~~~~~~~~~
+
+The bellow memory is proved at 8 slots of 5 bits. Its driver announces each write one cycle ahead, as the
+input port does, and keeps its reads off the bank that avoid names, which is the only rule the bellow relies
+on. The first harness watches one slot, chosen freely at the start, and remembers the last value written to
+it. Every read of that slot must return that value in the next cycle, whether the data come from a bank or
+from the bellow. Because the slot is free, the proof covers every slot. The second harness takes slots from a
+free pool for two VCs, reads each VC's slots in the order it wrote them, and writes the VC and a write count
+as data, so a read of the wrong slot or of stale data shows up as a wrong count.
+
+The tracking table is proved with the 16-entry configuration of the unit tests (``TrackCfg``). The harness
+keeps its own copy of every request from allocation to free, with the generation it got. The network may
+deliver any response flit, late, stale or for a free entry, as long as packets are whole. The response side
+frees only an entry whose response is complete, with the generation it was given. The properties are:
+
+* an entry is allocated only while no live request holds it, so no two live requests share a tag,
+* each use of an entry takes the next generation (0 for its first use), so a response to an earlier use
+  never matches,
+* a response head is taken only for a live request with the same generation and the current incarnation,
+* reorder slot writes go only to the slot of the packet just taken, and only while its request is live,
+* a live entry never returns to free until the response side frees it.
+
+The burst lists, the list tail file and the burst counters decide only when bursts become ready and can hold
+a free back, so the harness cuts their results into free inputs. This allows more behaviour than the RTL has,
+so the proof still holds for it. Unlike the other two, this proof is bounded. abc pdr proved 19 of the 24
+assertions but had not closed the rest after 15 minutes, so ``make formal`` runs a bounded check of 12 cycles
+from reset. In 12 cycles an entry can be allocated, answered, freed and allocated again with its next
+generation, but the table cannot fill and the timeout sweep never fires, so the race between a response
+head and the sweep is left to the track_reorder runs.
+
+=========  ===========================================  ==============  ===================  =========
+Proof      Design and size                              Engine          Result               Time
+=========  ===========================================  ==============  ===================  =========
+bellow     cj_bellow_mem, 8 slots, 5-bit data, last     abc pdr         proved (unbounded)   10 s
+           write of one slot
+bellow     cj_bellow_mem, 8 slots, two VCs in order     abc pdr         proved (unbounded)   20 s
+track      cj_ep_track with cj_ep_check, cj_ep_ring,    abc bmc3        no counterexample    60 s
+           16 entries                                                   to depth 12
+=========  ===========================================  ==============  ===================  =========
+
+Times are wall-clock on a loaded 8-core machine.
+
+A proof whose assumptions leave nothing to check passes too, so every set-up also runs on a copy of the RTL
+with one planted fault and must end in a counterexample, in the same ``make formal``. The bellow copy reads
+bank data where it should forward from the bellow, which both bellow harnesses catch within 5 cycles. The
+tracking-table copy accepts a response head for an entry that is not waiting, which is caught at step 2.
+A second fault in a scratch copy, a free pushed back without its generation increment, was caught at step 5.
+
+=====================  ===========================  ======================================================
+Checker                Bound into                   Assertions
+=====================  ===========================  ======================================================
+``cj_bellow_check``    cj_bellow_mem (bellow_mem)   ``a_read_last_write``. The VC order is asserted by the
+                                                    bellow testbench itself (``a_vc_order``) on its
+                                                    streaming VC
+``cj_track_check``     cj_ep_track (track_reorder)  ``a_tag_unique``, ``a_next_generation``,
+                                                    ``a_accept_own_tag``, ``a_write_own_slot``,
+                                                    ``a_live_holds_entry``
+=====================  ===========================  ======================================================
 
 Mutant equivalence proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -60,7 +60,8 @@ bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv
 or to `clk_i`, and fails on a flop on `clk_i` without a load enable that is not one of the structures the
 specification lets stay clocked. It starts from the netlist that `make elab` keeps when that is up to date
 (1.8 CPU minutes instead of 4.6 to 5.6), as the test plan describes in section "Clock gating structure".
-`make formal` proves with SymbiYosys that the mutants that pass their tests (M014, M023 and M028) cannot be
+`make formal` proves with SymbiYosys the bellow's ordering and the tracking table's tag uniqueness with
+response reservation (test plan, section "Formal"), and that the mutants that pass their tests (M014, M023 and M028) cannot be
 told from the original design, as described in the test plan, section "Mutant equivalence proofs".
 
 A test is a folder under `dv/` with a `test.f` file list and a `run.args` file that holds the plusargs of one
@@ -120,8 +121,9 @@ Every build, run, lint and elaboration job writes its wall and CPU time beside i
 machine, `BUILD_LOCK=<file>` (for example `make test BUILD_LOCK=/tmp/group.lock`) makes every hierarchical build
 wait on that file with flock, so that only one group test builds at a time.
 
-`make synth` maps cj_dfr to the ASAP7 cells and memory macros of the OpenROAD flow's platform with Yosys and
-times the hierarchical netlist with OpenSTA at the slow corner against the 2,604 ps clock. It runs outside CI.
+`make synth` maps cj_dfr to the ASAP7 cells and memory macros of the OpenROAD flow's platform with Yosys,
+buffers and sizes the netlist with OpenROAD's repair_design and times it with OpenSTA at the slow corner
+against the 2,604 ps clock. It runs outside CI.
 `SYN_TOP` and `SYN_FILES` select another top and file list, for example
 `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`. The flow, its memory mapping and its timing budget are
 described in the microarchitecture document, section "Synthesis and timing".
@@ -155,7 +157,11 @@ say which paths are of that kind.
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Bellow read rate, one VC streaming beside 440 blocked flits | one read per cycle | 0.999 to 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Setup slack at the slow corner, cj_router (4,217,753 cells, 748,207 µm²) | no negative slack at 2,604 ps | WNS -946 ps, TNS -2,820,668 ps, 14,847 of 762,916 endpoints failing. The worst paths run from `link_up_i` through the credit managers' `can_send` into the switch input picks. The summary estimates 12,948 of the failing endpoints would pass with the cross-module nets buffered (worst -192 ps). Before the allocation stage changes: WNS -1,510 ps, TNS -31,252,676 ps, 33,405 endpoints failing | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`, its OpenSTA step run again alone after the first was stopped by the out-of-memory killer |
-| Setup slack at the slow corner, cj_endpoint (250,706 cells, 60,724 µm²) | no negative slack at 2,604 ps | met, worst slack +27 ps on the path from `slv_req_i` through the request split to `slv_resp_o`, which passes the unit in the 20% of the cycle left by both port budgets | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack at the slow corner, cj_endpoint (250,412 cells, 289,494 after repair_design, 65,131 µm²) | no negative slack at 2,604 ps | met, 0 of 46,502 endpoints failing, worst +307 ps from `estimate_i` to the inject stage. No combinational path joins an AXI input to an AXI output | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 367,123 cells) | no negative slack at 2,604 ps | met, 0 of 56,163 failing. Event flops to their counters +1,590 ps, configuration flops to the endpoint's route pick +369 ps | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f`, path figures from an OpenSTA query on its netlist |
+| Setup slack across cj_ugal and the progressive re-evaluation (cj_syn_progressive, port 8, 73,177 cells) | no negative slack at 2,604 ps | met, 0 of 8,580 failing. Table to the input list +1,174 ps, to `rx_head_port_o` +394 ps against the unit budget | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
+| Bellow ordering (8 slots): every read returns the last write of its slot, and two VCs read in write order | proof | proved, unbounded (abc pdr), each with a planted fault that is caught | `make formal` |
+| Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 from reset (abc bmc3), with a planted fault that is caught | `make formal` |
 | Setup slack, cj_vc_alloc alone (129,677 cells, 15,082 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (-201 ps before the VC grant was registered), and `va_grant_o` leaves a flop. WNS -146 ps, TNS -2,245 ps, all on the pass-through from `cand_i` to `request_port_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f`, the register-to-register figure from an OpenSTA query on its netlist |
 | Setup slack, cj_switch_alloc alone (124,742 cells, 13,249 µm²) | no negative slack at 2,604 ps | WNS -58 ps, TNS -10,643 ps, only on pass-through paths from `avoid_bank_i` to `release_o`, `draw_o` and `sa_grant_o`. `can_send_i` reaches the pick registers with 229 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_sa_input_pick alone (2,976 cells, 307 µm²) | no negative slack at 2,604 ps | met, worst slack +678 ps from `cand_i` to the pick registers (-207 ps before the VC order was taken from registers) | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
@@ -286,21 +292,15 @@ weakness found while testing.
 - cj_credit_mgr alone misses by 217 ps from `depth_i` and `class_cap_i` to `active_o` and `can_send_o`. These
   inputs are per-port configuration, taken from the cj_regs flops through the role select in cj_router, so the
   unit budget of 1,042 ps outside overstates them. The paths were not changed.
-- abc maps each module on its own, so a net that leaves one module and fans out into many child instances of
-  another keeps one driver (the credit manager drove `can_send` into 197 loads of the switch allocator at
-  497 ps, and the time base drives 257 loads at 1,082 ps). The summary estimates which failing kinds would
-  pass with those nets buffered. Flattening the modules below about 10,000 gates would let abc see those
-  loads, but abc had not finished the flattened switch allocator after 8 minutes (89 s with hierarchy), so
-  the flow keeps the hierarchy.
+- The router figures predate the repair_design step of the flow, which buffers the nets that abc leaves
+  with one driver across module boundaries. At about 5 KB of OpenROAD memory per cell (1.4 GB for the
+  endpoint's 289,000 cells), the router (4.2 million cells) would need about 24 GB and cj_dfr about 35 GB,
+  so neither has been run through it on this 24 GB machine.
 - abc maps every module against the whole clock and does not know which inputs arrive late, so it can fold
   a late select back into an adder. The epoch count of the input port took 725 ps after `sa_grant_i` in the
   router even after its counts were formed with and without the pop.
-- A unit timed alone gives every other port 40% of the cycle outside it. The path from the endpoint's event
-  flops to the counter enables of cj_regs_counters has not been timed across its units. The endpoint's event
-  outputs leave from flops, so the counters count each event one cycle after it happens.
-- cj_endpoint has a combinational path from its AXI slave request input to its response output through the
-  request split, which meets the unit budget with 27 ps to spare. A chip integrating the block would need to
-  know its length.
+- The endpoint's event outputs leave from flops, so the counters count each event one cycle after it
+  happens. The path across the units meets the clock with 1,590 ps to spare (cj_syn_counters).
 - The register files above 4,096 bits map to tiles of fakeregfile_128x64 or fakeregfile_64x64 in synthesis
   only, and no test has run that variant of cj_rf_1r1w.
 - The change that registered the VC grant and moved the credit check to the input pick alters the router
@@ -309,9 +309,9 @@ weakness found while testing.
 ### Power, structure and verification gaps
 
 - make pnr, coverage, the idle-power run (gate-level activity, report_power at the typical corner) and the
-  formal proofs that the requirements ask for (credit conservation on one port with two VCs, the bellow's
-  ordering, tag uniqueness with response reservation) are not set up. `make formal` holds only the mutant
-  proofs.
+  formal proof of credit conservation on one port with two VCs are not set up.
+- The tracking-table proof is bounded to 12 cycles from reset, because abc pdr proved only 19 of its 24
+  assertions in 15 minutes, so a full table and the timeout sweep are covered by simulation alone.
 - The group quiet check watches the clock-gate, SRAM and register-file enables and the load enables of the
   registers outside every gate in cj_dfr, cj_endpoint, cj_event_counter, cj_loopback, cj_regs,
   cj_regs_counters and cj_ugal, which are all the modules that `make gatecheck` finds such registers in
