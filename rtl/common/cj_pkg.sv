@@ -63,7 +63,7 @@ package cj_pkg;
       loop_port: 31,
       shallow_depth: 64,
       deep_depth: 512,
-      eject_depth: 40,
+      eject_depth: 50,
       column_depth: 8,
       subswitch: 4,
       track_entries: 512,
@@ -205,20 +205,38 @@ package cj_pkg;
     logic                                       enable;
   } router_cfg_t;
 
-  // Per-VC allocation candidate offered by an input port
+  // Allocation candidate of one input VC: its next head that has not yet crossed
+  // the switch. allocated is set once the head has drawn its packet's credits.
   typedef struct packed {
     logic                 valid;
-    logic                 head;
-    logic                 tail;
     logic                 allocated;
+    logic [1:0]           length;
     logic [PortWidth-1:0] port;
     logic [VcWidth-1:0]   out_vc;
     logic [RankWidth-1:0] rank;
     logic                 bank;
-    logic                 second_valid;
-    logic                 second_tail;
-    logic                 second_bank;
   } vc_cand_t;
+
+  // Packet of one input on its way through the switch, from the cycle after its
+  // head's grant to its tail's grant, with the flit at the front of its VC
+  typedef struct packed {
+    logic               active;
+    logic [VcWidth-1:0] vc;
+    logic               flit_valid;
+    logic               flit_tail;
+    logic               flit_bank;
+  } send_t;
+
+  // Output side of a link, as the link guard sees it: down, up with packets of the
+  // down period still to discard, or up
+  typedef enum logic [1:0] {
+    LinkDown  = 2'd0,
+    LinkFlush = 2'd1,
+    LinkUp    = 2'd2
+  } link_state_e;
+
+  // Reserved flits per VC in every receiving buffer: one packet of the largest size
+  localparam int unsigned MaxPacketFlits = 3;
 
   // Grant to one input port
   typedef struct packed {
@@ -330,9 +348,12 @@ package cj_pkg;
     return sum[StampWidth:AgeWidth] != '0 ? '1 : sum[AgeWidth-1:0];
   endfunction
 
-  // Crossbar grant of one (row, output): input offset inside the row
+  // Crossbar grant of one (row, output): input offset inside the row. A head grant
+  // reserves column slots for its whole packet.
   typedef struct packed {
     logic       valid;
+    logic       head;
+    logic [1:0] length;
     logic [1:0] offset;
   } xbar_grant_t;
 
