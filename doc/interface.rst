@@ -87,9 +87,11 @@ Flit channel
 
 A flit is sent when ``valid`` is high, one per cycle and with no ready signal. ``head`` and ``tail`` mark the
 first and last flit of a packet (both are set on a one-flit packet), ``vc`` is the virtual channel and
-``poison`` marks a poisoned tail. Flits of different VCs can interleave on a link, but within one VC the
-flits of a packet are contiguous and packets follow each other whole. A flit is sent only while the sender
-holds a credit for its VC under the rule below.
+``poison`` marks a filler flit (see `Link up and link ready`_). Links switch whole packets. Once a head has
+been sent, every flit on the link up to and including its tail belongs to that packet and carries its VC,
+and the packet has exactly the number of flits its head's length field gives. Idle cycles between the flits of
+a packet are allowed. For example a write request whose data flit is still on its way through the sending
+router leaves an idle cycle after its head, and no other packet's flit may fill it.
 
 Credit channel
 ~~~~~~~~~~~~~~
@@ -97,22 +99,32 @@ Credit channel
 The receiver returns one credit per cycle at most (``valid`` and ``vc``), one for each flit that has left its
 buffer. The credit lane never sleeps, so credits keep flowing while the transmit direction is asleep.
 
-Each receiver has a buffer of B flits with one reserved slot per VC and a shared pool of B - 6 slots. Each
-class may hold at most CAP slots of the pool. Let used[v] be the flits sent on VC v and not yet credited,
-P the sum over all VCs of max(used[v] - 1, 0) and P\ :sub:`c` the same sum over the three VCs of class c.
-A sender may send on VC v of class c only if used[v] = 0, or if P < B - 6 and P\ :sub:`c` < CAP\ :sub:`c`.
-The block's transmitters never break this rule and may hold back earlier. A flit received in breach of it is
-an assertion failure.
+Each receiver has a buffer of B flits. Every VC has three reserved slots, one packet of the largest size, and
+the rest is a shared pool of B - 18 slots, of which each class may hold at most CAP slots. Let used[v] be the
+flits of VC v sent and not yet credited, P the sum over all VCs of max(used[v] - 3, 0) and
+P\ :sub:`c` the same sum over the three VCs of class c. A sender counts a packet whole at its head. It may
+send the head of a packet of L flits on VC v of class c only if, with used[v] increased by L, P <= B - 18 and
+P\ :sub:`c` <= CAP\ :sub:`c`. The packet's other flits need no further check. The block's transmitters never
+break this rule and may hold back earlier (they wait until a packet of three flits would fit). A head
+received in breach of it is an assertion failure.
 
 =====================================  ==========  ===================================
 Receiver                               B           CAP (request, response)
 =====================================  ==========  ===================================
-port with role local (8 to 30)         64          ``CLASS_CAP_LOCAL``
+port with role terminal or local       64          ``CLASS_CAP_LOCAL``
 port with role global (23 to 30)       512         ``CLASS_CAP_GLOBAL``
+ejection buffer of an endpoint         50          16, 16 (fixed)
 =====================================  ==========  ===================================
 
 Both ends of a link therefore need the same class caps. A global port is only ever linked to a global
-port of another group, and a local port to a local port of the same group.
+port of another group, and a local port to a local port of the same group. CAP must be at least 3 in both
+classes.
+
+The requirements give one reserved flit per VC, which suits wormhole switching, where a VC is held by one
+packet from head to tail. Under cut-through a head must find room for its whole packet before it leaves. A
+VC that could count on one slot only would then wait for pool space held by packets of lower-ranked VCs,
+which brings back a cyclic dependency between the channels. Reserving one whole packet per VC keeps every VC
+able to take its next packet once its own packets move on, at a cost of 12 more reserved slots per buffer.
 
 Sleep handshake
 ~~~~~~~~~~~~~~~
@@ -134,18 +146,23 @@ Link up and link ready
 ~~~~~~~~~~~~~~~~~~~~~~
 
 While ``link_up_i`` is low the port discards every received flit, returns no credits, ignores received
-credits, holds its credit counts at their initial values and sends nothing. Flits already in the router for
-that output are taken from the crossbar and discarded. A flit or credit on the pins in a cycle where
-``link_up_i`` is low is discarded.
+credits, holds its credit counts at their initial values and sends nothing. A flit or credit on the pins in a
+cycle where ``link_up_i`` is low is discarded. Packets already committed to the output (granted at this router
+but not yet sent) are discarded whole as they reach it, including the rest of a packet that was being sent when
+the link went down, and each counts once in ``ROUTE_DROPS``. A head that arrives at this router for an output
+whose link is down is dropped whole at its input and counted in ``ROUTE_DROPS`` as well. After ``link_up_i``
+rises, packets committed while the link was down are still discarded, and the output sends again once none of
+them is left.
 
-When ``link_up_i`` falls, each VC of the input port whose last received flit was not a tail gets a poisoned
-tail appended (``poison`` = 1, ``tail`` = 1, zero data, same VC). If flits of the packet are still buffered, they
-leave first and the poisoned tail follows them without taking a buffer slot. A poisoned tail releases VCs like
-any tail and is forwarded like any flit, so the cut packet reaches its destination, where it is discarded.
-Receivers must accept poisoned tails from the link too.
+When ``link_up_i`` falls, each VC of the input port whose last received flit was not a tail gets its packet
+completed with filler flits, up to the length the head gives. A filler flit has ``poison`` = 1, zero data and
+the packet's VC, and the last one is the tail. Flits of the packet already buffered leave first and the filler
+flits follow without taking buffer slots. Filler flits are forwarded like any flit, so the cut packet reaches
+its destination endpoint, which discards it and counts it in ``CUT_PACKETS``. Receivers must accept filler
+flits from the link too.
 
 ``link_ready_o[p]`` is high when the input buffer of port p is empty with nothing in flight to the crossbar,
-and no flit for output p is in the crossbar or the transmit register. The link layer raises ``link_up_i`` at
+and no packet for output p is committed, in the crossbar or in the transmit register. The link layer raises ``link_up_i`` at
 both ends only once both ends report ``link_ready_o`` high and the lanes are flushed, so no flit or credit
 sent before the link went down is seen after it comes back.
 
@@ -481,8 +498,8 @@ counted in ``TIMEOUTS``. ``TIMEOUT`` = 0 disables timeouts.
 A response is dropped with its data and counted in ``LATE_RESPONSES`` when its incarnation differs from
 ``INCARNATION``, when its generation differs from the entry's, or when its entry is not waiting for a response
 (free, or already timed out). Once a response head has been accepted for an entry, the entry is marked
-receiving and cannot time out. If that packet ends with a poisoned tail, the entry returns to waiting and
-will time out. The 7-bit generation wraps after 128 uses of one entry, and a response delayed that long is
+receiving and cannot time out. If that packet carries filler flits, the entry returns to waiting and will
+time out. The 7-bit generation wraps after 128 uses of one entry, and a response delayed that long is
 not recognized as late.
 
 After every reset software must write an ``INCARNATION`` value different from the one before the reset, before
@@ -506,8 +523,8 @@ dropped without a memory access or response and counted in ``LIFETIME_DROPS``, a
 
 A write is held back while an older write to the same line is outstanding on the memory port, so writes to
 one line reach the memory in the order they arrived at the endpoint. As at the initiator, the check uses a
-line hash and a false match only delays. Reads are not held. A poisoned request packet is discarded without a
-memory access.
+line hash and a false match only delays. Reads are not held. A request packet with filler flits is discarded
+without a memory access.
 
 Timeout programming
 ~~~~~~~~~~~~~~~~~~~
@@ -569,8 +586,8 @@ Offset       Name                    Access  Reset         Fields
 0x028        WAKE_LATENCY            RW      0x00000040    CYCLES [15:0]
 0x02C        LIFETIME                RW      0x00004000    CYCLES [15:0]
 0x030        TIMEOUT                 RW      0x00010000    CYCLES [19:0]
-0x034        CLASS_CAP_LOCAL         RWD     0x002B002B    REQUEST [9:0], RESPONSE [25:16]
-0x038        CLASS_CAP_GLOBAL        RWD     0x017B017B    REQUEST [9:0], RESPONSE [25:16]
+0x034        CLASS_CAP_LOCAL         RWD     0x00220022    REQUEST [9:0], RESPONSE [25:16]
+0x038        CLASS_CAP_GLOBAL        RWD     0x01720172    REQUEST [9:0], RESPONSE [25:16]
 0x03C        INT_STATUS              W1C     0x00000000    see `Interrupts`_
 0x040        INT_MASK                RW      0x00000000    same bits as INT_STATUS
 0x080 + 4p   PORT_CFG[p], p < 32     RWD     0x00000000    ROLE [2:0], NEIGHBOUR [14:8]
@@ -592,7 +609,7 @@ Field values
 
 ``localport[a][b]`` is in ``LOCALPORT[4a + b / 4]``, bits [8 (b mod 4) + 4 : 8 (b mod 4)]. ``ROLE`` is 0 disabled,
 1 terminal, 2 local, 3 global and 4 loopback. ``MODE`` fields are 0 minimal, 1 Valiant, 2 UGAL-L and
-3 progressive. The reset class caps are three quarters of the pool, 43 of 58 and 379 of 506.
+3 progressive. The reset class caps are three quarters of the pool, 34 of 46 and 370 of 494.
 
 ``STATUS.ROUTER_DRAINED`` is high when no flit is in any input buffer, the crossbar or a transmit register and
 every output has all its credits home. ``STATUS.EP_DRAINED[k]`` is high when endpoint k has no tracking-table
@@ -616,14 +633,16 @@ Offset                         Counter
 0x400 NONMINIMAL               heads sent by this node's endpoints with nonminimal set
 0x404 PROGRESSIVE              heads diverted to a global port by this router's re-evaluation
 0x408 BELLOW_CONFLICTS         writes held in a bellow because their bank was busy, all input ports
-0x40C ROUTE_DROPS              packets dropped whole by this router
+0x40C ROUTE_DROPS              packets dropped whole by this router, at an input or at an output whose link is
+                               down, and by its endpoints' source route decisions
 0x500 + 32k REQUESTS           line requests sent by endpoint k
 0x504 + 32k TIMEOUTS           line requests of endpoint k completed by timeout
 0x508 + 32k LATE_RESPONSES     responses dropped by endpoint k as late
 0x50C + 32k DECODE_ERRORS      bursts answered DECERR by endpoint k
 0x510 + 32k LIFETIME_DROPS     requests dropped by endpoint k's target side for age
+0x514 + 32k CUT_PACKETS        packets with filler flits discarded by endpoint k
 0x600 + 16p FLITS_IN           flits written into the input buffer of port p
-0x604 + 16p FLITS_OUT          flits sent on output port p, poisoned tails included
+0x604 + 16p FLITS_OUT          flits sent on output port p, filler flits included
 0x608 + 16p SLEEP_CYCLES       cycles port p spent with sleep acknowledge high, added when it falls
 0x60C + 16p WAKES              falls of sleep request on port p while the acknowledge was high
 =============================  ==============================================================================
@@ -691,8 +710,10 @@ response arrives after its timeout or from before reset  dropped with its data, 
 memory answers SLVERR or DECERR                          passed back in the response
 packet for a disabled port or an invalid destination     dropped whole at the router, counted, requester times out
 request older than ``LIFETIME`` at the target             dropped, counted, requester times out
-packet cut by a link going down                          ends with a poisoned tail, discarded at its endpoint,
-                                                         requester times out
+packet cut by a link going down                          completed with filler flits, discarded and counted at its
+                                                         endpoint, requester times out
+packet committed to or arriving for an output whose      dropped whole at the router, counted, requester times out
+link is down
 APB write to routing state while enabled or busy         PSLVERR, no effect
 APB access to an unmapped address                        PSLVERR, reads return zero
 reset                                                    every port drops ready and valid, all state is lost,

@@ -125,6 +125,7 @@
 #define CJ_DFR_EP_LATE_RESPONSES(ep)           (0x508u + 32u * (ep))
 #define CJ_DFR_EP_DECODE_ERRORS(ep)            (0x50Cu + 32u * (ep))
 #define CJ_DFR_EP_LIFETIME_DROPS(ep)           (0x510u + 32u * (ep))
+#define CJ_DFR_EP_CUT_PACKETS(ep)              (0x514u + 32u * (ep))
 
 /* Port event counters */
 #define CJ_DFR_PORT_FLITS_IN(port)             (0x600u + 16u * (port))
@@ -137,7 +138,7 @@
 #define CJ_DFR_WAKE_LATENCY_RESET              0x00000040u
 #define CJ_DFR_LIFETIME_RESET                  0x00004000u
 #define CJ_DFR_TIMEOUT_RESET                   0x00010000u
-#define CJ_DFR_CLASS_CAP_LOCAL_RESET           0x002B002Bu
-#define CJ_DFR_CLASS_CAP_GLOBAL_RESET          0x017B017Bu
+#define CJ_DFR_CLASS_CAP_LOCAL_RESET           0x00220022u
+#define CJ_DFR_CLASS_CAP_GLOBAL_RESET          0x01720172u
 
 #endif

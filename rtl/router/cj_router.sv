@@ -1,9 +1,11 @@
-// Dragonfly router of one node.
-// Flits enter the input ports, win VC and switch allocation against the credit
-// managers and column slots, cross the tiled crossbar in grant order and leave
-// through the output ports. The router also derives each output's busy flag for
-// its idle timer, the per-port link ready flags and the drained status. Every
-// region except the time base runs on a clock from the power manager.
+// Dragonfly router of one node, switching whole packets (virtual cut-through).
+// Heads win VC allocation against the credit managers' ready bits and draw their
+// whole packet's credits at the grant, then win the switch and cross the tiled
+// crossbar with their body flits right behind. Each output drains whole packets in
+// head-grant order through its link guard and output port. The router also derives
+// each output's busy flag for its idle timer, the per-port link ready flags and the
+// drained status. Every region except the time base runs on a clock from the power
+// manager.
 module cj_router #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -28,6 +30,7 @@ module cj_router #(
     output logic [NumPorts-1:0] wake_event_o,
     output logic [NumPorts-1:0] conflict_event_o,
     output logic [NumPorts-1:0] drop_event_o,
+    output logic [NumPorts-1:0] discard_event_o,
     output logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] credit_used_o,
     output cj_pkg::estimate_t estimate_o,
     output logic [NumPorts-1:0] divert_event_o
@@ -37,23 +40,24 @@ module cj_router #(
 
   localparam int unsigned NumRows = NumPorts / Cfg.subswitch;
 
-  // Terminal outputs split the endpoint's ejection pool evenly between the two
-  // classes, which is the limit the endpoint checks on arrival.
-  localparam logic [CountWidth-1:0] TerminalCap = CountWidth'((Cfg.eject_depth - Cfg.num_vcs) / 2);
+  // Terminal outputs model the endpoint's ejection buffer: the reserved packets of
+  // every VC and one fixed pool per class, which the class caps express exactly.
+  localparam int unsigned EjectPool = (Cfg.eject_depth - Cfg.num_vcs * MaxPacketFlits) / 2;
+  localparam logic [CountWidth-1:0] TerminalCap = CountWidth'(EjectPool);
 
   logic        [StampWidth-1:0]                time_q;
   vc_cand_t    [  NumPorts-1:0][   NumVcs-1:0] cand;
+  vc_cand_t    [  NumPorts-1:0][   NumVcs-1:0] sa_cand;
+  send_t       [  NumPorts-1:0]                send;
   logic        [  NumPorts-1:0]                avoid_valid;
   logic        [  NumPorts-1:0]                avoid_bank;
   in_grant_t   [  NumPorts-1:0]                va_offer;
   in_grant_t   [  NumPorts-1:0]                va_grant;
   in_grant_t   [  NumPorts-1:0]                sa_grant;
-  logic        [  NumPorts-1:0][   NumVcs-1:0] held;
-  vc_cand_t    [  NumPorts-1:0][   NumVcs-1:0] sa_cand;
-  logic        [  NumPorts-1:0][   NumVcs-1:0] release_vc;
-  logic        [  NumPorts-1:0]                request_port;
-  logic        [  NumPorts-1:0][   NumVcs-1:0] can_send;
+  logic        [  NumPorts-1:0][   NumVcs-1:0] ready;
   logic        [  NumPorts-1:0][   NumVcs-1:0] draw;
+  logic        [  NumPorts-1:0][          1:0] draw_length;
+  logic        [  NumPorts-1:0]                request_port;
   logic        [  NumPorts-1:0]                credit_idle;
   xbar_grant_t [   NumRows-1:0][ NumPorts-1:0] xbar_grant;
   logic        [   NumRows-1:0][ NumPorts-1:0] col_free;
@@ -67,11 +71,12 @@ module cj_router #(
   logic        [  NumPorts-1:0]                head_waiting;
   logic        [  NumPorts-1:0]                busy;
   logic        [  NumPorts-1:0]                tx_valid;
+  link_state_e [  NumPorts-1:0]                link_state;
+  logic        [  NumPorts-1:0]                port_down;
+  logic        [  NumPorts-1:0]                committed;
   logic        [  NumPorts-1:0]                flit_in_q;
   logic        [  NumPorts-1:0]                link_ready_q;
   logic                                        drained_q;
-  logic        [  NumPorts-1:0][   NumVcs-1:0] draw_head;
-  logic        [  NumPorts-1:0][   NumVcs-1:0] draw_tail;
   flit_t       [  NumPorts-1:0]                port_flit;
   logic        [  NumPorts-1:0]                port_ready;
   logic        [  NumPorts-1:0]                input_clk;
@@ -108,11 +113,16 @@ module cj_router #(
       .credit_used_i(credit_used_o),
       .sleep_req_i  (tx_sleep_req_o),
       .sleep_ack_i  (tx_sleep_ack_i),
+      .link_state_i (link_state),
       .estimate_o   (estimate_o),
       .table_o      (reeval_table)
   );
 
   // Input ports
+  for (genvar p = 0; p < NumPorts; p++) begin : g_down
+    assign port_down[p] = link_state[p] == LinkDown;
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_input
     cj_input_port #(
         .Cfg      (Cfg),
@@ -122,10 +132,12 @@ module cj_router #(
         .rst_ni         (rst_ni),
         .cfg_i          (cfg_i),
         .link_up_i      (link_up_i[p]),
+        .port_down_i    (port_down),
         .time_i         (time_q),
         .rx_flit_i      (rx_flit_i[p]),
         .rx_credit_o    (rx_credit_o[p]),
         .cand_o         (cand[p]),
+        .send_o         (send[p]),
         .avoid_valid_o  (avoid_valid[p]),
         .avoid_bank_o   (avoid_bank[p]),
         .va_grant_i     (va_grant[p]),
@@ -142,25 +154,26 @@ module cj_router #(
     );
   end
 
-  // Allocation
+  // VC allocation, which draws the credits of every granted packet
   cj_vc_alloc #(
       .Cfg(Cfg)
   ) u_vc_alloc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cand_i        (cand),
-      .release_i     (release_vc),
+      .ready_i       (ready),
       .va_offer_o    (va_offer),
       .va_grant_o    (va_grant),
-      .held_o        (held),
+      .draw_o        (draw),
+      .draw_length_o (draw_length),
       .request_port_o(request_port),
       .slice_clk_i   (alloc_clk),
       .slice_active_o(va_active)
   );
 
-  // The VC grant reaches the input port a cycle after the output pick, and the head's
-  // allocated flag one cycle later still. The switch allocator sees the head as allocated
-  // from the grant on, so its next switch pick is a normal request.
+  // The VC grant reaches the input port's allocated flag a cycle late. The switch
+  // allocator sees the head as allocated from the grant on, so its next pick of that
+  // head is a normal request.
   always_comb begin
     sa_cand = cand;
     for (int i = 0; i < NumPorts; i++) begin
@@ -176,17 +189,14 @@ module cj_router #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cand_i        (sa_cand),
+      .send_i        (send),
       .avoid_valid_i (avoid_valid),
       .avoid_bank_i  (avoid_bank),
-      .can_send_i    (can_send),
       .col_free_i    (col_free),
-      .held_i        (held),
       .va_offer_i    (va_offer),
       .va_grant_i    (va_grant),
       .sa_grant_o    (sa_grant),
       .xbar_grant_o  (xbar_grant),
-      .draw_o        (draw),
-      .release_o     (release_vc),
       .slice_clk_i   (alloc_clk),
       .slice_active_o(sa_active)
   );
@@ -207,26 +217,6 @@ module cj_router #(
       .active_o    (column_active)
   );
 
-  // Head and tail of every credit draw, from the candidate granted at that moment
-  always_comb begin
-    draw_head = '0;
-    draw_tail = '0;
-    for (int i = 0; i < NumPorts; i++) begin
-      logic [PortWidth-1:0] port;
-      logic [  VcWidth-1:0] out_vc;
-      port   = cand[i][sa_grant[i].vc].port;
-      out_vc = cand[i][sa_grant[i].vc].out_vc;
-      for (int o = 0; o < NumPorts; o++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (sa_grant[i].valid && 32'(port) == o && 32'(out_vc) == v) begin
-            draw_head[o][v] = draw_head[o][v] | cand[i][sa_grant[i].vc].head;
-            draw_tail[o][v] = draw_tail[o][v] | cand[i][sa_grant[i].vc].tail;
-          end
-        end
-      end
-    end
-  end
-
   // A head in any receive register naming an output keeps that output awake
   always_comb begin
     head_waiting = '0;
@@ -239,7 +229,7 @@ module cj_router #(
     end
   end
 
-  // Credit managers and output ports
+  // Link guards, credit managers and output ports
   for (genvar p = 0; p < NumPorts; p++) begin : g_output
     role_e                                  role;
     logic  [CountWidth-1:0]                 depth;
@@ -264,44 +254,41 @@ module cj_router #(
       endcase
     end
 
-    logic [NumVcs-1:0] counted_draw;
-
-    // Cut packets across a link restart
     cj_link_guard #(
         .Cfg(Cfg)
     ) u_link_guard (
         .clk_i       (output_clk[p]),
         .rst_ni      (rst_ni),
         .link_up_i   (link_up_i[p]),
-        .draw_i      (draw[p]),
-        .draw_head_i (draw_head[p]),
-        .draw_tail_i (draw_tail[p]),
-        .draw_o      (counted_draw),
+        .draw_valid_i(draw[p] != '0),
         .flit_i      (column_flit[p]),
         .ready_o     (column_ready[p]),
         .flit_o      (port_flit[p]),
         .port_ready_i(port_ready[p]),
+        .state_o     (link_state[p]),
+        .committed_o (committed[p]),
+        .drop_o      (discard_event_o[p]),
         .active_o    (guard_active[p])
     );
 
     cj_credit_mgr #(
-        .Cfg       (Cfg),
-        .CheckAhead(1'b1)
+        .Cfg(Cfg)
     ) u_credit_mgr (
-        .clk_i      (output_clk[p]),
-        .rst_ni     (rst_ni),
-        .link_up_i  (link_up_i[p]),
-        .depth_i    (depth),
-        .class_cap_i(class_cap),
-        .draw_i     (counted_draw),
-        .credit_i   (tx_credit_i[p]),
-        .can_send_o (can_send[p]),
-        .used_o     (credit_used_o[p]),
-        .idle_o     (credit_idle[p]),
-        .active_o   (credit_active[p])
+        .clk_i        (output_clk[p]),
+        .rst_ni       (rst_ni),
+        .state_i      (link_state[p]),
+        .depth_i      (depth),
+        .class_cap_i  (class_cap),
+        .draw_i       (draw[p]),
+        .draw_length_i(draw_length[p]),
+        .credit_i     (tx_credit_i[p]),
+        .ready_o      (ready[p]),
+        .used_o       (credit_used_o[p]),
+        .idle_o       (credit_idle[p]),
+        .active_o     (credit_active[p])
     );
 
-    assign busy[p] = |held[p] || pending[p] || request_port[p] || head_waiting[p];
+    assign busy[p] = committed[p] || pending[p] || request_port[p] || head_waiting[p];
 
     cj_output_port #(
         .Cfg(Cfg)
@@ -334,10 +321,10 @@ module cj_router #(
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_status
     assign rx_valid[p]     = rx_flit_i[p].valid && link_up_i[p];
-    assign link_ready_d[p] = input_empty[p] && !pending[p] && !tx_valid[p];
+    assign link_ready_d[p] = input_empty[p] && !committed[p] && !pending[p] && !tx_valid[p];
   end
 
-  assign drained_d = &input_empty && ~|pending && ~|tx_valid && &credit_idle;
+  assign drained_d = &input_empty && ~|committed && ~|pending && ~|tx_valid && &credit_idle;
   assign status_active = rx_valid != flit_in_q || link_ready_d != link_ready_q || drained_d != drained_q;
 
   always_ff @(posedge status_clk or negedge rst_ni) begin
@@ -386,6 +373,14 @@ module cj_router #(
   // Loopback traffic must never turn around into the loopback port again
   a_no_loop_on_loop :
   assert property (rx_head_valid[Cfg.loop_port] |-> 32'(rx_head_port[Cfg.loop_port]) != Cfg.loop_port);
+
+  // A packet's credits are drawn only by one head per output and cycle, with room for it
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check_output
+    a_one_draw :
+    assert property ($onehot0(draw[p]));
+    a_draw_ready :
+    assert property (link_state[p] == LinkUp |-> (draw[p] & ~ready[p]) == '0);
+  end
 `endif
 
 endmodule

@@ -60,6 +60,7 @@ module cj_dfr #(
   logic        [NumPorts-1:0]                                  flit_out_event;
   logic        [NumPorts-1:0]                                  conflict_event;
   logic        [NumPorts-1:0]                                  drop_event;
+  logic        [NumPorts-1:0]                                  discard_event;
   logic        [NumPorts-1:0]                                  divert_event;
   estimate_t                                                   estimate;
 
@@ -93,6 +94,7 @@ module cj_dfr #(
       .wake_event_o    (wake_event),
       .conflict_event_o(conflict_event),
       .drop_event_o    (drop_event),
+      .discard_event_o (discard_event),
       .credit_used_o   (credit_used),
       .estimate_o      (estimate),
       .divert_event_o  (divert_event)
@@ -120,6 +122,7 @@ module cj_dfr #(
   logic [NumTerms-1:0] lifetime_drop_event;
   logic [NumTerms-1:0][1:0] ep_route_drop_event;
   logic [NumTerms-1:0] nonminimal_event;
+  logic [NumTerms-1:0] cut_event;
 
   for (genvar k = 0; k < NumTerms; k++) begin : g_endpoint
     cj_endpoint #(
@@ -148,7 +151,8 @@ module cj_dfr #(
         .drained_o            (ep_drained[k]),
         .event_rsp_route_drop_o(ep_route_drop_event[k][1]),
         .estimate_i           (estimate),
-        .event_nonminimal_o   (nonminimal_event[k])
+        .event_nonminimal_o   (nonminimal_event[k]),
+        .cut_event_o          (cut_event[k])
     );
 
     assign sleep_ack[k] = 1'b0;
@@ -200,7 +204,7 @@ module cj_dfr #(
       .flit_out_i       (flit_out_event),
       .sleep_req_i      (sleep_req),
       .sleep_ack_i      (sleep_ack),
-      .route_drop_i     (drop_event),
+      .route_drop_i     ({discard_event, drop_event}),
       .bellow_conflict_i(conflict_event),
       .progressive_i    (divert_event),
       .ep_route_drop_i  (ep_route_drop_event),
@@ -209,7 +213,8 @@ module cj_dfr #(
       .timeout_i        (timeout_event),
       .late_response_i  (late_event),
       .decode_error_i   (decerr_event),
-      .lifetime_drop_i  (lifetime_drop_event)
+      .lifetime_drop_i  (lifetime_drop_event),
+      .cut_packet_i     (cut_event)
   );
 
 `ifndef SYNTHESIS

@@ -29,7 +29,7 @@ module cj_regs #(
     input logic [NumPorts-1:0] sleep_ack_i,
 
     // Router events
-    input logic [NumPorts-1:0] route_drop_i,
+    input logic [2*NumPorts-1:0] route_drop_i,
     input logic [NumPorts-1:0] bellow_conflict_i,
     input logic [NumPorts-1:0] progressive_i,
 
@@ -40,7 +40,8 @@ module cj_regs #(
     input logic [NumTerms-1:0] timeout_i,
     input logic [NumTerms-1:0] late_response_i,
     input logic [NumTerms-1:0] decode_error_i,
-    input logic [NumTerms-1:0] lifetime_drop_i
+    input logic [NumTerms-1:0] lifetime_drop_i,
+    input logic [NumTerms-1:0] cut_packet_i
 );
 
   import cj_pkg::*;
@@ -51,7 +52,7 @@ module cj_regs #(
   localparam int unsigned IndexWidth = 7;
   localparam int unsigned IntBits = 5;
   localparam int unsigned PortCounters = 4;
-  localparam int unsigned EpCounters = 5;
+  localparam int unsigned EpCounters = 6;
   localparam int unsigned RouterCounters = 4;
 
   // Control register indices (byte offset / 4)
@@ -78,8 +79,8 @@ module cj_regs #(
   localparam logic [15:0] WakeLatencyReset = 16'h0040;
   localparam logic [AgeWidth-1:0] LifetimeReset = 16'h4000;
   localparam logic [19:0] TimeoutReset = 20'h10000;
-  localparam logic [CountWidth-1:0] CapLocalReset = 10'd43;
-  localparam logic [CountWidth-1:0] CapGlobalReset = 10'd379;
+  localparam logic [CountWidth-1:0] CapLocalReset = 10'd34;
+  localparam logic [CountWidth-1:0] CapGlobalReset = 10'd370;
 
   typedef enum logic [2:0] {
     RegionNone,
@@ -409,6 +410,7 @@ module cj_regs #(
       .late_response_i  (late_response_i),
       .decode_error_i   (decode_error_i),
       .lifetime_drop_i  (lifetime_drop_i),
+      .cut_packet_i     (cut_packet_i),
       .port_count_o     (port_count),
       .ep_count_o       (ep_count),
       .router_count_o   (router_count),

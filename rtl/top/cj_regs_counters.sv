@@ -8,7 +8,7 @@ module cj_regs_counters #(
     localparam int unsigned MaxPorts = 32,
     localparam int unsigned MaxTerms = 8,
     localparam int unsigned PortCounters = 4,
-    localparam int unsigned EpCounters = 5,
+    localparam int unsigned EpCounters = 6,
     localparam int unsigned RouterCounters = 4,
     localparam int unsigned IntBits = 5
 ) (
@@ -22,7 +22,7 @@ module cj_regs_counters #(
     input logic [NumPorts-1:0] sleep_ack_i,
 
     // Router events
-    input logic [NumPorts-1:0] route_drop_i,
+    input logic [2*NumPorts-1:0] route_drop_i,
     input logic [NumPorts-1:0] bellow_conflict_i,
     input logic [NumPorts-1:0] progressive_i,
 
@@ -34,6 +34,7 @@ module cj_regs_counters #(
     input logic [NumTerms-1:0] late_response_i,
     input logic [NumTerms-1:0] decode_error_i,
     input logic [NumTerms-1:0] lifetime_drop_i,
+    input logic [NumTerms-1:0] cut_packet_i,
 
     // Counts and interrupt events
     output logic [      MaxPorts-1:0][PortCounters-1:0][31:0] port_count_o,
@@ -137,7 +138,12 @@ module cj_regs_counters #(
   for (genvar k = 0; k < MaxTerms; k++) begin : g_ep_count
     if (k < NumTerms) begin : g_used
       assign ep_events[k] = {
-        lifetime_drop_i[k], decode_error_i[k], late_response_i[k], timeout_i[k], request_i[k]
+        cut_packet_i[k],
+        lifetime_drop_i[k],
+        decode_error_i[k],
+        late_response_i[k],
+        timeout_i[k],
+        request_i[k]
       };
 
       for (genvar c = 0; c < EpCounters; c++) begin : g_counter
@@ -185,7 +191,7 @@ module cj_regs_counters #(
   );
 
   cj_event_counter #(
-      .Inputs(NumPorts + 2 * NumTerms)
+      .Inputs(2 * NumPorts + 2 * NumTerms)
   ) u_route_drops (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

@@ -39,7 +39,7 @@ module tb;
   logic        [NumPorts-1:0] flit_out;
   logic        [NumPorts-1:0] sleep_req;
   logic        [NumPorts-1:0] sleep_ack;
-  logic        [NumPorts-1:0] route_drop;
+  logic        [2*NumPorts-1:0] route_drop;
   logic        [NumPorts-1:0] bellow_conflict;
   logic        [NumPorts-1:0] progressive;
   logic        [NumTerms-1:0][1:0] ep_route_drop;
@@ -49,6 +49,7 @@ module tb;
   logic        [NumTerms-1:0] late_response;
   logic        [NumTerms-1:0] decode_error;
   logic        [NumTerms-1:0] lifetime_drop;
+  logic        [NumTerms-1:0] cut_packet;
 
   cj_reset_sync u_reset_sync (
       .clk_i (clk),
@@ -78,14 +79,15 @@ module tb;
       .timeout_i        (timeout),
       .late_response_i  (late_response),
       .decode_error_i   (decode_error),
-      .lifetime_drop_i  (lifetime_drop)
+      .lifetime_drop_i  (lifetime_drop),
+      .cut_packet_i     (cut_packet)
   );
 
   // Register model
   logic [31:0] mirror[1024];
   logic [4:0] model_int;
   logic [31:0] model_router[4];
-  logic [31:0] model_ep[NumTerms][5];
+  logic [31:0] model_ep[NumTerms][6];
   logic [31:0] model_port[NumPorts][4];
   int unsigned sleep_run[NumPorts];
   int unsigned errors = 0;
@@ -163,12 +165,12 @@ module tb;
       12'h034: begin
         kind  = KindRwd;
         mask  = 32'h03FF03FF;
-        reset = 32'h002B002B;
+        reset = 32'h00220022;
       end
       12'h038: begin
         kind  = KindRwd;
         mask  = 32'h03FF03FF;
-        reset = 32'h017B017B;
+        reset = 32'h01720172;
       end
       12'h03C: begin
         kind = KindW1c;
@@ -190,7 +192,7 @@ module tb;
           mask = 32'hF1F;
         end else if (addr >= 12'h400 && addr <= 12'h40C) begin
           kind = KindCounter;
-        end else if (addr >= 12'h500 && addr < 12'h600 && addr[4:0] <= 5'h10) begin
+        end else if (addr >= 12'h500 && addr < 12'h600 && addr[4:0] <= 5'h14) begin
           kind = KindCounter;
         end else if (addr >= 12'h600 && addr < 12'h800) begin
           kind = KindCounter;
@@ -413,7 +415,7 @@ module tb;
     if (!rst_n) begin
       {flit_in, flit_out, route_drop, bellow_conflict, progressive} = '0;
       {ep_route_drop, nonminimal, request, timeout, late_response, decode_error,
-       lifetime_drop} = '0;
+       lifetime_drop, cut_packet} = '0;
       sleep_req = '0;
       sleep_ack = '0;
       single_event = '0;
@@ -423,7 +425,7 @@ module tb;
       if (events_on) begin
         flit_in = pulses(NumPorts);
         flit_out = pulses(NumPorts);
-        route_drop = pulses(NumPorts);
+        route_drop = {pulses(NumPorts), pulses(NumPorts)};
         bellow_conflict = pulses(NumPorts);
         progressive = pulses(NumPorts);
         ep_route_drop = (2 * NumTerms)'(pulses(2 * NumTerms));
@@ -433,14 +435,15 @@ module tb;
         late_response = NumTerms'(pulses(NumTerms));
         decode_error = NumTerms'(pulses(NumTerms));
         lifetime_drop = NumTerms'(pulses(NumTerms));
+        cut_packet = NumTerms'(pulses(NumTerms));
       end else begin
         {flit_in, flit_out, route_drop, bellow_conflict, progressive} = '0;
         {ep_route_drop, nonminimal, request, timeout, late_response, decode_error,
-         lifetime_drop} = '0;
+         lifetime_drop, cut_packet} = '0;
       end
       if (pulse_delay == 0) timeout[$urandom%NumTerms] = 1'b1;
       if (pulse_delay >= 0) pulse_delay--;
-      if (single_event[0]) route_drop[$urandom%NumPorts] = 1'b1;
+      if (single_event[0]) route_drop[$urandom%(2*NumPorts)] = 1'b1;
       if (single_event[1]) timeout[$urandom%NumTerms] = 1'b1;
       if (single_event[2]) late_response[$urandom%NumTerms] = 1'b1;
       if (single_event[3]) decode_error[$urandom%NumTerms] = 1'b1;
@@ -457,6 +460,7 @@ module tb;
         model_ep[k][2] += 32'(late_response[k]);
         model_ep[k][3] += 32'(decode_error[k]);
         model_ep[k][4] += 32'(lifetime_drop[k]);
+        model_ep[k][5] += 32'(cut_packet[k]);
       end
       int_set[0] = |{route_drop, ep_route_drop};
       int_set[1] = |timeout;
@@ -628,7 +632,7 @@ module tb;
         12'h17C,
         12'h3FC,
         12'h400,
-        12'h510,
+        12'h514,
         12'h7FC
     };
     // Misaligned offsets of mapped registers
@@ -644,7 +648,7 @@ module tb;
       case (n % 5)
         0: addr = 12'h044 + 12'(4 * ($urandom % 15));
         1: addr = 12'h410 + 12'(4 * ($urandom % 60));
-        2: addr = 12'h514 + 12'(32 * ($urandom % 8)) + 12'(4 * ($urandom % 3));
+        2: addr = 12'h518 + 12'(32 * ($urandom % 8)) + 12'(4 * ($urandom % 2));
         3: addr = 12'h800 + 12'(4 * ($urandom % 512));
         default: addr = 12'($urandom);
       endcase
@@ -657,7 +661,7 @@ module tb;
       case (n % 4)
         0: addr = 12'h004;
         1: addr = 12'h400 + 12'(4 * ($urandom % 4));
-        2: addr = 12'h500 + 12'(32 * ($urandom % 8)) + 12'(4 * ($urandom % 5));
+        2: addr = 12'h500 + 12'(32 * ($urandom % 8)) + 12'(4 * ($urandom % 6));
         default: addr = 12'h600 + 12'(4 * ($urandom % 128));
       endcase
       reg_write(addr, $urandom);
