@@ -2,9 +2,11 @@ Cluj-DFR microarchitecture
 ==========================
 
 The node is one router (cj_router), eight endpoints (cj_endpoint), the register block (cj_regs) and the
-loopback register stage of port 31, all inside cj_dfr. The router is an input-queued wormhole router with
-per-VC credits, lookahead routing, separable allocation and a tiled crossbar whose column buffers only ever
-hold flits that already own a downstream credit. The endpoints turn AXI bursts into line-sized packets and
+loopback register stage of port 31, all inside cj_dfr. The router is an input-queued virtual cut-through
+router with per-VC credits, lookahead routing, separable allocation and a tiled crossbar whose column buffers
+only ever hold flits that already own a downstream credit. It switches whole packets: a head leaves only with
+credits for its whole packet, and its body follows it through the switch and onto the link with no other
+flit in between. The endpoints turn AXI bursts into line-sized packets and
 back, and they do the ordering work that the network leaves out.
 
 Router units
@@ -19,10 +21,11 @@ buffer memory      cj_bellow_mem          two single-port banks and a bellow, on
 route computation  cj_route_compute       output port at the next router, two cycles
 congestion         cj_ugal                per-port estimates, their broadcast and the re-evaluation table
 re-evaluation      cj_progressive         progressive decision for the head in one receive register
-VC allocator       cj_vc_alloc            output VC ownership
-switch allocator   cj_switch_alloc        one flit per input and per (row, output) each cycle
+VC allocator       cj_vc_alloc            one head per output and cycle, drawing its packet's credits
+switch allocator   cj_switch_alloc        one flit per input each cycle, (row, output) paths held per packet
 crossbar           cj_crossbar            8 x 8 tiles of 4x4 subswitches with column buffers
-credit manager     cj_credit_mgr          per-VC credit counts against the downstream buffer
+credit manager     cj_credit_mgr          per-VC credit counts and ready bits against the downstream buffer
+link guard         cj_link_guard          output link state, committed packets, discards while the link is down
 output port        cj_output_port         transmit register, age update, idle timer and sleep handshake
 =================  =====================  ==================================================================
 
@@ -40,58 +43,66 @@ Cycle  Stage             Work
 =====  ================  ======================================================================================
 1      link in           receive register (cj_input_receive)
 2      buffer write      bank or bellow write, VC list append, head register load, route computation starts
-3      VC input pick     each input offers one head to VC allocation, registered
-4      VC output pick    VC grant, registered. The switch input pick takes the offered head speculatively, with a credit
-5      switch pick       switch grant, confirmed by the registered VC grant, credit draw, column slot reservation
+3      VC input pick     each input offers one head whose output VC is ready, registered
+4      VC output pick    VC grant and credit draw for the whole packet, grant registered. The switch input pick
+                         takes the offered head speculatively
+5      switch pick       switch grant, confirmed by the registered VC grant, column slots for the whole packet
 6      buffer read       bank read, or forward from the bellow
 7      row bus           row bus, column buffer write
-8      column            column arbitration and read
+8      column            drain select and read
 9      link out          transmit register (cj_output_port)
 =====  ================  ======================================================================================
 
-Body flits skip the VC stages. Their packet already owns its output VC, so they go straight to the switch
-input pick and are granted in the cycle after it. Route computation has two stages and its result is needed
-only when the head leaves in cycle 6, so it is off the critical path. A router that re-evaluates a
-progressive packet adds one cycle (see `Adaptive routing`_). The source router costs no more than a transit
-router, because the endpoint makes the route and UGAL decision before injection and hands over every head
-with its port already known.
+Body flits need no allocation. Once its head has the switch, a packet's input sends the rest of it on the
+following cycles over the same (row, output) path, ahead of any new head. A body flit not yet received, or
+one that a bank conflict holds back, leaves a cycle's gap and keeps the path. Route computation has two
+stages and its result is needed only when the head leaves in cycle 6, so it is off the critical path. A
+router that re-evaluates a progressive packet adds one cycle (see `Adaptive routing`_). The source router
+costs no more than a transit router, because the endpoint makes the route and UGAL decision before injection
+and hands over every head with its port already known.
 
 Flow control
 ------------
 
-Every output port has a credit manager that counts, per VC, the flits sent and not yet credited against a
-downstream buffer of B flits. Each VC has one reserved flit and the rest, B - 6, is a shared pool. Each class
-may hold at most its cap of the pool (three quarters by default), so a blocked class can't starve the other.
-B follows the port role: 64 for local and loopback, 512 for global and ``eject_depth`` (40) for terminal ports.
-The cap comes from ``class_cap_global`` on a global port and from ``class_cap_local`` on local and loopback
-ports. On terminal ports we use a fixed cap of (``eject_depth`` - 6) / 2 = 17 per class, which splits the
-ejection pool evenly, so each class has 20 slots of its own and at least one terminal credit loop (16 flits).
+Links switch whole packets (virtual cut-through). Every output port has a credit manager that counts, per
+VC, the flits sent and not yet credited against a downstream buffer of B flits. Each VC has three reserved
+slots, one packet of the largest size, and the rest, B - 18, is a shared pool. Each class may hold at most
+its cap of the pool (three quarters by default), so a blocked class can't starve the other. B follows the
+port role: 64 for local, terminal-input and loopback buffers, 512 for global ones and ``eject_depth`` (50) for
+an endpoint's ejection buffer. On a terminal output the caps are fixed at 16 per class, which makes the
+credit manager an exact model of the ejection buffer (three slots per VC and a pool of 16 per class). The
+shared pool of 32 never binds there.
 
-The credit manager flags each output VC that may send with ``can_send``, computed from its own registers.
-The switch allocator reads the flags at its input pick and draws the credit at the switch grant in the
-next cycle (cycles 4 and 5 for a head). Reading them a cycle early keeps the credit lookup out of the row grant, which has to reach the
-draw, the crossbar and the input ports in the same cycle. The flags must therefore hold for a draw in the
-next cycle, while the draws of the current cycle are not counted yet. Every VC flagged in the previous cycle
-may be drawing now, so the credit manager counts each of them as one more flit outstanding. The flags are
-then set so that every flagged VC can draw on top of that without overdrawing the pool or a class cap. The
-pool check reserves room for all VCs that might draw together.
+A head draws the credits of its whole packet in the VC output pick, and at most one head per output and
+cycle does so. The credit manager keeps a registered ready bit per VC, set when a packet of three flits
+would fit, and the allocators read nothing else. The ready bits must be exact in the cycle after a draw,
+because the next head for the same output may be granted then, so the manager works out the next ready bits
+for every possible draw (VC and length) in parallel with the allocator and lets the draw only select among
+them. Waiting for room for three flits costs a one-flit packet at most two slots near a full pool.
 
-For example, a VC with three flits outstanding holds its reserved slot and two pool slots. If it was flagged
-in the last cycle it is counted as four flits, or three pool slots, and it is flagged again only if the pool
-and its class cap have a fourth slot free for it. A VC with nothing outstanding counts as one flit once it has
-been flagged, so its next flit needs a pool slot, as it would after a draw. Streaming VCs lose nothing by
-this, because they do draw in every cycle. A VC that is flagged but not picked holds one slot it does not
-need, which matters only when the pool is nearly full. When no VC is turned away all flags are set, and the
-copy of the last flags then stays at all ones, so an idle output keeps its clock gate closed. The endpoint's
-injection credits use the same unit, but read the flags in the cycle of the draw (``CheckAhead`` off).
+Because a packet is granted only with credits for all its flits, nothing inside the router waits on a
+downstream buffer after allocation. Every flit entering a column buffer already owns its downstream slot,
+and column buffers always drain once the link is up and awake. The input port keeps the same
+reserved-plus-pool bookkeeping for its own buffer and asserts that no head arrives in breach of it.
 
-The input port keeps the same reserved-plus-pool bookkeeping for its own buffer and asserts that no arrival
-breaks it.
+The reservation is one whole packet per VC, where the requirements give one flit, because a cut-through head
+needs room for its whole packet before it leaves. With one reserved flit a VC would wait for pool space held
+by packets of lower-ranked VCs, which brings back a cyclic dependency. The first build used wormhole switching
+with an output VC held from VC grant to tail grant. Under minimal routing a link carries about one VC per
+class, so every output acted as two single servers and one router saturated at 0.49 flits per port and cycle.
 
-A flit enters a column buffer already owning its downstream slot, and column buffers always drain once the
-link is up and awake. The column slot itself is reserved at the switch grant through ``col_free``. Credits
-come back one per cycle per port and are accepted while the port sleeps. While ``link_up`` is low the counts
-are held at zero used.
+Link state
+~~~~~~~~~~
+
+Each output has a link guard in front of its output port. It registers ``link_up`` and keeps a state:
+down while the link is down, flush from the rise of ``link_up`` until no packet committed during the down
+period is left, and up. It also counts the packets committed to the output (granted in the VC output pick)
+whose tail has not yet passed it. While down, every ready bit is set and no draw is counted, so heads
+already buffered for the output are granted and then discarded whole at the guard. A packet being sent when
+the link falls loses its remaining flits there, and the far input completes it with filler flits. While
+flushing, no ready bit is set and the guard keeps discarding, so packets granted without counted credits never
+reach the new link. New heads for a down output are dropped at the receive stage instead, so the committed
+count drains and ``link_ready`` can rise. Every discarded packet counts once in ``ROUTE_DROPS``.
 
 Input port and buffer
 ---------------------
@@ -99,14 +110,16 @@ Input port and buffer
 The input port keeps a shared buffer in cj_bellow_mem, per-VC linked lists through a side array
 (cj_rf_1r1w, holding the next pointer, tail bit and routing fields of each slot) and one free list per bank.
 The flits of each VC alternate banks (the k-th flit of a VC's queue goes to bank k mod 2, or to the other bank
-when that one is full), so reading one VC alternates too. Per-VC head registers stay loaded, so the next
-packet of a VC is the front candidate in the cycle after its predecessor's tail is granted.
+when that one is full), so reading one VC alternates too. The first four entries of every VC's queue sit in
+flops (the window), so the front of each VC and the flits behind it are read from registers.
 
-Toward the allocators the port shows one candidate per VC (``cand_o``). It is the front flit that has not been
-granted yet, with its output port (the head's lookahead, kept for the whole packet), its output VC (input VC
-+ 1 on a global port), an age rank, its bank, and whether the VC already owns its output VC. When the flit
-behind it in the same packet is already buffered, ``second_valid``, ``second_tail`` and ``second_bank``
-describe it, which lets the switch allocator keep a VC streaming at one flit per cycle.
+Toward the allocators the port shows one candidate per VC (``cand_o``): the VC's next head that has not yet
+crossed the switch, with its output port (the head's lookahead), output VC (input VC + 1 on a global port),
+age rank, length, bank, and whether it has drawn its credits already. For the VC whose packet is being sent,
+that head is the window entry after the packet's remaining flits, at most two places back. So the next packet
+of a VC asks for allocation while its predecessor's last flits are still leaving, and one VC streams packets
+back to back. The packet being sent is described by ``send_o``: its VC, and whether its next flit is present,
+its tail flag and its bank, all from registers.
 
 When a head leaves, the port rewrites its lookahead with the port at the next router, its VC sideband with
 the output VC and its route state with the route computation's result. At buffer write the head's stamp is
@@ -115,8 +128,10 @@ port is disabled, or whose route computation reports a drop, is never offered. I
 credited, and ``drop_o`` pulses once for it.
 
 When ``link_up`` falls the port stops writing and crediting, and every VC whose last received flit was not a
-tail gets a poisoned tail. If the packet still has buffered flits, the synthetic tail is queued behind them
-without a slot. It goes through allocation like any tail, so the output VC it holds downstream is released.
+tail gets its packet completed with filler flits up to the head's length (``poison`` set, zero data, the last
+one marked tail). They are queued behind the packet's buffered flits without taking slots and leave like any
+flit, because the head may already have left with credits for the whole packet downstream. A head for an
+output whose link is down is dropped whole at the receive stage, like one for a disabled port.
 
 Bellow
 ~~~~~~
@@ -222,83 +237,58 @@ Allocation
 ----------
 
 VC and switch allocation are separable and input first. Each has an input pick and an output pick, and
-every pick is registered. The switch stages put non-speculative requests (flits of packets that already own
-their output VC) ahead of speculative ones (heads whose VC allocation is under way), then age rank, then
-round robin. Age only decides among equals.
+every pick is registered. No output VC is owned by a packet, so several packets of one output VC can be in the
+crossbar at once, and a head waits only for credits, never for another packet to finish with its VC.
 
 VC allocation (cycles 3 and 4)
-   In the input pick each input offers one head, chosen among VCs whose candidate is a head, not yet
-   allocated and whose output VC is neither held nor in flight, oldest first. In the output pick each
-   output port grants the oldest head naming it, with round robin among equals. The output VC is marked held
-   at the end of that cycle, and the grant itself is registered and reaches the input port and the switch
-   allocator in the next cycle (``va_grant_o``).
+   In the input pick each input offers one head, chosen among VCs whose candidate has not drawn credits yet,
+   is not already under decision and whose output VC is ready, oldest first with round robin among equals.
+   In the output pick each output port grants the oldest offer naming it whose output VC is still ready. The
+   grant draws the packet's credits in the same cycle (``draw_o``, one-hot, with the length) and is
+   registered toward the input port and the switch allocator (``va_grant_o``).
 
 Switch allocation (two cycles)
-   Each input picks one VC whose output VC has ``can_send``: an urgent VC first, then a VC that owns its
-   output VC, then, speculatively, the head whose VC output pick runs in that same cycle (``va_offer_o``).
-   In the next cycle each (row, output) picks one of the row's four inputs. A grant is final only if the
-   column buffer of (row, output) has a free slot and the flit's bank is not avoided. A speculative grant is
-   final only if the registered VC grant of that cycle names its head.
+   An input that is sending a packet sends its next flit whenever that flit is present and its bank is not
+   avoided. No pick or row arbitration is involved, and the (row, output) path stays with the packet until
+   its tail. Otherwise the input picks one head: one that has drawn its credits (oldest first), else,
+   speculatively, the head whose VC output pick runs in that cycle (``va_offer_o``). In the next cycle each
+   (row, output) grants one of the row's four heads, non-speculative before speculative, then by age rank and
+   round robin. A head grant is final only with room for the whole packet in the column buffer of (row,
+   output), with the path free, with no packet of its own input still being sent, and, for a speculative
+   head, with the registered VC grant of that cycle naming it.
 
-The router folds the registered VC grant into the head's allocated flag toward the switch allocator, so a
-granted head that lost its speculative chance is picked as a normal request in the next cycle.
+An input offers only heads whose output VC is ready, so a request waiting for credits never hides a
+response behind it at the input stage (the case of the design review where two terminal inputs hold requests
+for full target tables in front of the responses that would free them). The router folds the registered VC
+grant into the head's allocated flag toward the switch allocator, so a granted head that lost its speculative
+chance is picked as a normal request in the next cycle.
 
-We confirm speculation one cycle after the VC grant rather than in the same cycle, because the VC grant
-comes out of a 32-way age pick and the same-cycle check put it in front of the switch grant and the credit
-draw. Dropping speculation instead, so that a head bids for the switch only once it owns its output VC,
-would cost every head two cycles (the grant register, then a non-speculative input pick). The latency
-requirement leaves room for one, which is what the later confirmation costs. A packet now waits two cycles
-on its VC between its predecessor's tail grant and its own head grant, where it used to wait one. Other VCs
-of the same input can use those cycles, so the cost in accepted throughput is small with all six VCs in use
-and larger with one VC per class (see the README's measured results).
+The tail and the next head of an input go on consecutive cycles. The head's pick is made while the tail is
+still being sent, and the final grant only checks that the input has closed its packet, which it learns from
+a register.
 
 The VC output pick keeps the age rank of each offer as a thermometer code, set up in the input pick. Bit l
 is set when the rank is above l. A head is oldest at its output when no other request there has a bit set
 that its own code lacks. For example, with ranks 5 and 9 the code of the rank-9 head has bits 5 to 8 set
-where the rank-5 head has none, so only the rank-9 head survives. The target port and output VC are
-registered one-hot in the same way, so an offer whose output VC was taken in the previous cycle is dropped
-with a six-bit compare against the held flags of its output.
-
-The switch output pick does not read the candidates. The input pick registers the front flit of the VC it
-picks and the flit behind it. In the output pick the front is the first of them, or the second if the switch
-granted that VC in the cycle of the pick. The second flit is shown only within a packet, so a VC whose tail
-was just granted has nothing to send until the next pick. Assertions compare this front with the input
-port's candidate on every request.
-
-Each row member asks for one output only, so the row is settled per member. A member wins when no other
-member asking for the same output goes ahead of it by speculation flag, rank, and then that output's round
-robin. Which members could block each other comes from the pick registers alone, so it is ready early in
-the output pick's cycle. The bank checks then only drop blockers that may not read, and the column check
-enters the last gate. The input pick orders its six VCs in the same way.
-
-The switch output pick does not look at ``held`` again. A speculative head whose output VC was taken since
-its offer can still bid, but its grant can't stand, because the registered VC grant never names it. It can
-win the row only against other speculative requests.
-
-An output VC stays held from its VC grant until the final switch grant of its tail. A head whose output VC
-is held is never offered, neither to VC allocation nor speculatively to the switch. Here is why. Inputs 4 and
-5 share row 1. Input 5's packet owns output VC (12, 0) and its body waits for the switch. Input 4 has an
-older head for (12, 0). If that head could bid speculatively, it would win the row stage on age every cycle
-and be refused by VC allocation every cycle, and input 5's body would never move.
-
-A VC picked in cycle t is in flight in cycle t + 1. The input pick in t + 1 may then offer that VC's second
-flit (``second_*``), and it is cancelled if the first was not granted. A liveness assertion checks that an
-allocated VC whose next flit is present, with credit and column slot available, is granted within a bound.
+where the rank-5 head has none, so only the rank-9 head survives. The target port and output VC are registered
+one-hot in the same way, so the ready check and the draw are selects rather than decoders.
 
 Crossbar
 --------
 
 The crossbar is an 8 x 8 array of 4x4 subswitches. Row r holds inputs 4r to 4r + 3 and column c outputs 4c
 to 4c + 3. An input drives its row bus in cycle 7 and the flit is written into the column buffer of (row,
-output), which holds ``column_depth`` (8) flits. Row bus and column registers load only on a grant.
+output), which holds ``column_depth`` (8) flits. Row bus and column registers load only on a grant. A head
+grant reserves column slots for its whole packet, and ``col_free`` tells the switch allocator that three
+slots are free.
 
-Each output numbers its grants in grant order, and several grants in one cycle are numbered in row order.
-The number travels with the flit, and the output drains its column buffers in that order. For example, if
-output 12 receives grants from inputs 13 (row 3) and 5 (row 1) in cycle 4 and from input 2 (row 0) in cycle
-5, the flits leave in the order 5, 13, 2. This keeps every output VC's packets whole and in order although
-they cross different rows. ``out_flit_o`` is the head of the next column buffer in that order, and the output
-port takes it whenever its ``ready_o`` is high. ``pending_o`` tells the output port that a flit for it is in the
-crossbar, which counts as busy for the idle timer.
+Each output numbers its packets in head-grant order, and several head grants in one cycle are numbered in
+row order. The number travels with the head, and the output drains its column buffers packet by packet in
+that order. Once it has sent a head it takes flits from that row only, until the tail. A body flit that has
+not reached its column buffer yet leaves the link idle for a cycle. For example, if output 12 receives head
+grants from inputs 13 (row 3) and 5 (row 1) in cycle 4 and from input 2 (row 0) in cycle 5, the packets leave
+in the order 5, 13, 2, each one whole. ``pending_o`` tells the output port that a flit or reservation for it
+is in the crossbar, which counts as busy for the idle timer.
 
 Output port and power
 ---------------------
@@ -308,8 +298,9 @@ age, saturating, and clears the stamp. The stamp was taken when the head was wri
 so the age covers the buffer, the allocators, the crossbar and any wait in a column buffer for a waking link.
 A head that waited too long in its input VC arrives already marked with age 65,535 (see `Request ages`_).
 
-The port is busy while any of its output VCs is held, a flit for it is in the crossbar or the transmit
-register, an allocation request names it, or a receive register holds a head for it. After ``IDLE_TIME``
+The port is busy while a packet is committed to it and not yet sent, a flit for it is in the crossbar or the
+transmit register, an allocation candidate names it (including a head waiting for credits), or a receive
+register holds a head for it. After ``IDLE_TIME``
 cycles without being busy it raises ``sleep_req``. Any busy cycle drops the request at once, and the packet
 is allocated and moved into the column buffers while the link wakes. The timer stays clear until request and
 acknowledge are both low again. ``ready_o`` toward the crossbar is high only with the link up and both
@@ -331,7 +322,7 @@ work, and the gate is open in the cycles where some register of the region may c
 Region              Gates  Open while
 ==================  =====  ==================================================================================
 input port          32     a flit is on the receive pins with the link up (the one-cycle look-ahead), or the
-                           port holds a flit, a pending credit, a poisoned tail, a route lookup, a bellow
+                           port holds a flit, a pending credit, a filler flit, a route lookup, a bellow
                            write or a slot-pool refill, or ``link_up`` has just changed
 allocator slice     32     input p has a candidate or a registered pick, or an offer or row request names
                            output p, or one of output p's VCs is released
@@ -406,8 +397,8 @@ timeout window of TIMEOUT to TIMEOUT + 1024 cycles comes from.
 The sweep and the response check sit together in cj_ep_check, below cj_ep_track, because they are the
 two ways out of the waiting state and must settle their race in one place. When a response head is accepted
 and its incarnation and generation match a waiting entry, the entry is marked receiving. The sweep skips receiving entries, so a response is never split between two owners. If the
-head is accepted in the cycle the sweep visits its entry, the head wins. A packet that ends in a poisoned
-tail puts its entry back to waiting, and it times out in the normal way.
+head is accepted in the cycle the sweep visits its entry, the head wins. A packet that carries filler flits
+puts its entry back to waiting, and it times out in the normal way.
 
 Reorder buffer
 ~~~~~~~~~~~~~~
@@ -440,14 +431,16 @@ Network interface
 
 The interface makes the source route and UGAL decision for every packet it injects in cj_ep_route, which
 runs cj_route_compute with ``here_i`` = 1 and reads the registered congestion broadcast (see `Source
-decision`_). Requests are injected on VC 0 and responses on VC 3,
-interleaved flit by flit, each flit checking its own VC's credit. Staging is separate per class, so a request
-stalled for credits never holds a response back. On ejection, flits are reassembled per VC, because VCs
-interleave on the terminal link. Whole request packets go to the target side and response flits to the
-reorder buffer.
+decision`_). Requests are injected on VC 0 and responses on VC 3. A packet
+is injected only once it is fully staged and its VC has credits for all of its flits, and then its flits go
+back to back. Staging is separate per class, so a request stalled for credits never holds a response back.
+Because a packet never holds the link while it waits for credits, the class deadlock of the design review's
+cross-write storm cannot arise. On ejection, whole request packets go to the target side and response flits to
+the reorder buffer. The ejection buffer keeps three slots per VC and a pool of 16 per class, so a request
+waiting for the target side never slows a response.
 
 cj_ep_netif itself holds little more than the wait clock for request ages. The injection side (staging,
-route decision, class interleave and the credit manager toward the router) is cj_ep_inject, and the ejection
+route decision, class choice and the credit manager toward the router) is cj_ep_inject, and the ejection
 side (slot memories, reassembly, the queues toward the target and the reorder buffer, and credit return) is
 cj_ep_eject.
 
