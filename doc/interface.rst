@@ -695,7 +695,10 @@ RWD write on a drained node as a flit arrives          the write takes effect. T
 ``INT_STATUS`` clear and an event in one cycle          the bit stays set
 counter read and increment in one cycle                the read returns the count before or after, which is free
 ``link_up_i`` falling with a flit on the pins           the flit is discarded
-two packets for one output VC                          one wins VC allocation and the other waits for its tail
+two packets for one output VC                          both may be granted, in either order, each with credits for
+                                                       its whole packet. They leave whole, one after the other, in
+                                                       the order of their switch grants
+two heads for one output in one cycle                  at most one draws credits in that cycle
 =====================================================  ===================================================================
 
 Errors
