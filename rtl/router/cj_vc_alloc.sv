@@ -1,9 +1,9 @@
-// Separable VC allocator, input first, in two registered stages.
-// In the input pick each input offers one head whose output VC is free and that is
-// not already in flight, oldest first, and registers it with its target decoded. In
-// the next cycle each output port grants the oldest head naming it, and the grant is
-// registered on its way to the input ports and the switch allocator. The output VC
-// is held from that grant until the tail of the packet wins switch allocation.
+// Separable VC allocator for cut-through, input first, in two registered stages.
+// Each input offers one head whose output VC can take a whole packet, oldest first, and
+// registers it with its target decoded. In the next cycle every output grants the oldest
+// offer naming it while its credit manager still shows room, and that grant draws all of
+// the packet's credits at once. Nothing is held after the grant, so several packets of one
+// output VC can be on their way through the crossbar together.
 module cj_vc_alloc #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -12,10 +12,11 @@ module cj_vc_alloc #(
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  cj_pkg::vc_cand_t  [NumPorts-1:0][NumVcs-1:0] cand_i,
-    input  logic              [NumPorts-1:0][NumVcs-1:0] release_i,
+    input  logic              [NumPorts-1:0][NumVcs-1:0] ready_i,
     output cj_pkg::in_grant_t [NumPorts-1:0]             va_offer_o,
     output cj_pkg::in_grant_t [NumPorts-1:0]             va_grant_o,
-    output logic              [NumPorts-1:0][NumVcs-1:0] held_o,
+    output logic              [NumPorts-1:0][NumVcs-1:0] draw_o,
+    output logic              [NumPorts-1:0][       1:0] draw_length_o,
     output logic              [NumPorts-1:0]             request_port_o,
     input  logic              [NumPorts-1:0]             slice_clk_i,
     output logic              [NumPorts-1:0]             slice_active_o
@@ -26,17 +27,17 @@ module cj_vc_alloc #(
   localparam int unsigned PortIndexWidth = $clog2(NumPorts);
   localparam int unsigned VcIndexWidth = $clog2(NumVcs);
   localparam int unsigned NumLevels = 2 ** RankWidth - 1;
+  localparam int unsigned LengthWidth = 2;
 
-  logic [NumPorts-1:0][   NumVcs-1:0] held_q;
+  logic [NumPorts-1:0]                  offer_valid_q;
+  logic [NumPorts-1:0][    VcWidth-1:0] offer_vc_q;
+  logic [NumPorts-1:0][   NumPorts-1:0] offer_port_q;
+  logic [NumPorts-1:0][     NumVcs-1:0] offer_out_vc_q;
+  logic [NumPorts-1:0][  NumLevels-1:0] offer_level_q;
+  logic [NumPorts-1:0][LengthWidth-1:0] offer_length_q;
 
-  logic [NumPorts-1:0]                offer_valid_q;
-  logic [NumPorts-1:0][  VcWidth-1:0] offer_vc_q;
-  logic [NumPorts-1:0][ NumPorts-1:0] offer_port_q;
-  logic [NumPorts-1:0][   NumVcs-1:0] offer_out_vc_q;
-  logic [NumPorts-1:0][NumLevels-1:0] offer_level_q;
-
-  logic [NumPorts-1:0]                grant_valid_q;
-  logic [NumPorts-1:0][  VcWidth-1:0] grant_vc_q;
+  logic [NumPorts-1:0]                  grant_valid_q;
+  logic [NumPorts-1:0][    VcWidth-1:0] grant_vc_q;
 
   // Input pick
   for (genvar i = 0; i < NumPorts; i++) begin : g_input
@@ -51,10 +52,10 @@ module cj_vc_alloc #(
     logic                                   pick_valid;
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      /* verilator lint_off UNUSEDSIGNAL */  // flit flags other than head do not concern VC allocation
+      /* verilator lint_off UNUSEDSIGNAL */  // the bank matters to switch allocation only
       vc_cand_t                cand;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic     [NumPorts-1:0] held_here;
+      logic     [NumPorts-1:0] ready_here;
       logic                    target_ok;
       logic                    in_flight;
 
@@ -62,26 +63,27 @@ module cj_vc_alloc #(
 
       for (genvar o = 0; o < NumPorts; o++) begin : g_port
         assign vc_port[v][o] = cand.port == PortWidth'(o);
-        assign held_here[o]  = (held_q[o] & vc_out_vc[v]) != '0;
+        assign ready_here[o] = (ready_i[o] & vc_out_vc[v]) != '0;
       end
 
       for (genvar w = 0; w < NumVcs; w++) begin : g_out_vc
         assign vc_out_vc[v][w] = cand.out_vc == VcWidth'(w);
       end
 
-      // The held flag is looked up through the decoded target, which is shallower than
-      // a multiplexer indexed by port and VC
+      // A head stays out of the pick while it sits in the offer register and in the cycle
+      // its grant is reported, because its allocated flag shows only a cycle after that.
       assign target_ok = 32'(cand.port) < NumPorts && 32'(cand.out_vc) < NumVcs;
-      assign in_flight = offer_valid_q[i] && offer_vc_q[i] == VcWidth'(v);
-      assign eligible[v] = cand.valid && cand.head && !cand.allocated && target_ok && !in_flight
-          && (vc_port[v] & held_here) == '0;
+      assign in_flight = (offer_valid_q[i] && offer_vc_q[i] == VcWidth'(v))
+          || (grant_valid_q[i] && grant_vc_q[i] == VcWidth'(v));
+      assign eligible[v] = cand.valid && !cand.allocated && target_ok && !in_flight
+          && (vc_port[v] & ready_here) != '0;
 
       for (genvar l = 0; l < NumLevels; l++) begin : g_level
         assign vc_level[v][l] = cand.rank > RankWidth'(l);
       end
     end
 
-    // Oldest eligible heads, as in the output pick below
+    // Oldest eligible heads
     for (genvar l = 0; l < NumLevels; l++) begin : g_level
       logic [NumVcs-1:0] at_level;
 
@@ -108,30 +110,34 @@ module cj_vc_alloc #(
         .valid_o      (pick_valid)
     );
 
-    // Decoded target and age of the picked head
-    logic [ NumPorts-1:0] port_decoded;
-    logic [   NumVcs-1:0] out_vc_decoded;
-    logic [NumLevels-1:0] level;
+    // Decoded target, age and length of the picked head
+    logic [   NumPorts-1:0] port_decoded;
+    logic [     NumVcs-1:0] out_vc_decoded;
+    logic [  NumLevels-1:0] level;
+    logic [LengthWidth-1:0] length;
 
     always_comb begin
       port_decoded   = '0;
       out_vc_decoded = '0;
       level          = '0;
+      length         = '0;
       for (int v = 0; v < NumVcs; v++) begin
         if (pick_grant[v]) begin
           port_decoded   = port_decoded | vc_port[v];
           out_vc_decoded = out_vc_decoded | vc_out_vc[v];
           level          = level | vc_level[v];
+          length         = length | cand_i[i][v].length;
         end
       end
     end
 
     // Offer register, on this slice's clock
-    logic                 valid_q;
-    logic [  VcWidth-1:0] vc_q;
-    logic [ NumPorts-1:0] port_q;
-    logic [   NumVcs-1:0] out_vc_q;
-    logic [NumLevels-1:0] level_q;
+    logic                   valid_q;
+    logic [    VcWidth-1:0] vc_q;
+    logic [   NumPorts-1:0] port_q;
+    logic [     NumVcs-1:0] out_vc_q;
+    logic [  NumLevels-1:0] level_q;
+    logic [LengthWidth-1:0] length_q;
 
     always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -147,11 +153,13 @@ module cj_vc_alloc #(
         port_q   <= '0;
         out_vc_q <= '0;
         level_q  <= '0;
+        length_q <= '0;
       end else if (pick_valid) begin
         vc_q     <= VcWidth'(pick_index);
         port_q   <= port_decoded;
         out_vc_q <= out_vc_decoded;
         level_q  <= level;
+        length_q <= length;
       end
     end
 
@@ -160,12 +168,12 @@ module cj_vc_alloc #(
     assign offer_port_q[i]   = port_q;
     assign offer_out_vc_q[i] = out_vc_q;
     assign offer_level_q[i]  = level_q;
+    assign offer_length_q[i] = length_q;
   end
 
   // Output pick
   logic [NumPorts-1:0][NumPorts-1:0] request;
   logic [NumPorts-1:0][NumPorts-1:0] grant;
-  logic [NumPorts-1:0][  NumVcs-1:0] acquire;
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_output
     logic [      NumPorts-1:0] oldest;
@@ -175,14 +183,13 @@ module cj_vc_alloc #(
     logic                      grant_valid;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // An offer whose output VC was acquired in the previous cycle is dropped here, because
-    // the acquire reached held_q only after the offer was registered.
+    // The ready bit was already checked at the input pick, but a draw in between may
+    // have used up the room, so we look again here
     for (genvar i = 0; i < NumPorts; i++) begin : g_request
       assign request[o][i] = offer_valid_q[i] && offer_port_q[i][o]
-          && (offer_out_vc_q[i] & held_q[o]) == '0;
+          && (offer_out_vc_q[i] & ready_i[o]) != '0;
     end
 
-    // Age levels present among the requests, then the requests at the top level
     for (genvar l = 0; l < NumLevels; l++) begin : g_level
       logic [NumPorts-1:0] at_level;
 
@@ -209,26 +216,29 @@ module cj_vc_alloc #(
         .valid_o      (grant_valid)
     );
 
-    for (genvar v = 0; v < NumVcs; v++) begin : g_acquire
-      logic [NumPorts-1:0] takes;
-
-      for (genvar i = 0; i < NumPorts; i++) begin : g_input
-        assign takes[i] = grant[o][i] && offer_out_vc_q[i][v];
+    // Credit draw. This sits on the loop through the credit manager's ready register,
+    // so the grant only selects from the decoded offer registers.
+    always_comb begin
+      draw_o[o]        = '0;
+      draw_length_o[o] = '0;
+      for (int i = 0; i < NumPorts; i++) begin
+        if (grant[o][i]) begin
+          draw_o[o]        = draw_o[o] | offer_out_vc_q[i];
+          draw_length_o[o] = draw_length_o[o] | offer_length_q[i];
+        end
       end
-
-      assign acquire[o][v] = takes != '0;
     end
   end
 
-  // Grant register. The grant leaves the unit one cycle after the output pick, so that
-  // the switch allocator confirms a speculative pick from a flop.
+  // Grant register. The grant leaves the unit one cycle after the output pick, so the
+  // switch allocator confirms a speculative pick from a flop.
   for (genvar i = 0; i < NumPorts; i++) begin : g_grant
     logic [NumPorts-1:0] granted;
     logic [NumPorts-1:0] live;
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
       assign granted[o] = grant[o][i];
-      assign live[o] = request[o][i];
+      assign live[o]    = request[o][i];
     end
 
     always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
@@ -250,27 +260,12 @@ module cj_vc_alloc #(
     assign va_grant_o[i].valid = grant_valid_q[i];
     assign va_grant_o[i].vc    = grant_vc_q[i];
 
-    // The offer under decision is what the switch allocator may pick speculatively
+    // Offer under decision, which switch allocation may pick speculatively
     assign va_offer_o[i].valid = live != '0;
     assign va_offer_o[i].vc    = offer_vc_q[i];
   end
 
-  // Output VC ownership
-  for (genvar o = 0; o < NumPorts; o++) begin : g_held
-    logic [NumVcs-1:0] output_held_q;
-
-    always_ff @(posedge slice_clk_i[o] or negedge rst_ni) begin
-      if (!rst_ni) begin
-        output_held_q <= '0;
-      end else if (acquire[o] != '0 || release_i[o] != '0) begin
-        output_held_q <= (output_held_q | acquire[o]) & ~release_i[o];
-      end
-    end
-
-    assign held_q[o] = output_held_q;
-  end
-
-  // Slice p is input p's pick and grant register and output p's pick with its VC ownership
+  // Slice p is input p's pick and grant register and output p's pick
   for (genvar p = 0; p < NumPorts; p++) begin : g_slice
     logic [NumVcs-1:0] cand_valid;
 
@@ -279,10 +274,8 @@ module cj_vc_alloc #(
     end
 
     assign slice_active_o[p] = cand_valid != '0 || offer_valid_q[p] || grant_valid_q[p]
-        || request[p] != '0 || release_i[p] != '0;
+        || request[p] != '0;
   end
-
-  assign held_o = held_q;
 
   // Output named by any candidate
   for (genvar o = 0; o < NumPorts; o++) begin : g_request_port
@@ -305,13 +298,12 @@ module cj_vc_alloc #(
   for (genvar o = 0; o < NumPorts; o++) begin : g_check_output
     a_one_grant_per_output :
     assert property ($onehot0(grant[o]));
-
-    for (genvar v = 0; v < NumVcs; v++) begin : g_check_vc
-      a_held_not_granted :
-      assert property (acquire[o][v] |-> !held_q[o][v]);
-      a_release_only_held :
-      assert property (release_i[o][v] |-> held_q[o][v]);
-    end
+    a_draw_onehot :
+    assert property ($onehot0(draw_o[o]) && ((draw_o[o] != '0) == (grant[o] != '0)));
+    a_draw_length :
+    assert property (draw_o[o] != '0 |-> draw_length_o[o] != '0);
+    a_draw_needs_ready :
+    assert property ((draw_o[o] & ~ready_i[o]) == '0);
 
     for (genvar i = 0; i < NumPorts; i++) begin : g_check_input
       a_grant_implies_request :
@@ -319,7 +311,8 @@ module cj_vc_alloc #(
 
       for (genvar j = 0; j < NumPorts; j++) begin : g_check_other
         a_grant_oldest :
-        assert property (grant[o][i] && request[o][j] |-> (offer_level_q[j] & ~offer_level_q[i]) == '0);
+        assert property (grant[o][i] && request[o][j]
+            |-> (offer_level_q[j] & ~offer_level_q[i]) == '0);
       end
     end
   end
@@ -329,11 +322,10 @@ module cj_vc_alloc #(
     assert property (offer_valid_q[i] |-> $onehot(offer_port_q[i]) && $onehot(offer_out_vc_q[i]));
     a_grant_to_free_head :
     assert property (va_grant_o[i].valid |-> cand_i[i][va_grant_o[i].vc].valid
-        && cand_i[i][va_grant_o[i].vc].head && !cand_i[i][va_grant_o[i].vc].allocated);
-    a_granted_vc_held :
-    assert property (va_grant_o[i].valid |-> held_q[cand_i[i][va_grant_o[i].vc].port[PortIndexWidth-1:0]][cand_i[i][va_grant_o[i].vc].out_vc]);
-    a_offer_not_held :
-    assert property (g_input[i].pick_valid |-> !held_q[cand_i[i][g_input[i].pick_index].port[PortIndexWidth-1:0]][cand_i[i][g_input[i].pick_index].out_vc]);
+        && !cand_i[i][va_grant_o[i].vc].allocated);
+    a_offer_ready :
+    assert property (g_input[i].pick_valid
+        |-> ready_i[cand_i[i][g_input[i].pick_index].port[PortIndexWidth-1:0]][cand_i[i][g_input[i].pick_index].out_vc]);
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_check_vc
       a_pick_oldest :

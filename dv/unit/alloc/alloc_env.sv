@@ -1,4 +1,4 @@
-// Allocator pair with a behavioural model of the input ports and a checker
+// Allocator pair against a model of the input ports, credit managers and column buffers
 module alloc_env #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg
 ) (
@@ -13,43 +13,63 @@ module alloc_env #(
   localparam int NumVcs = Cfg.num_vcs;
   localparam int Subswitch = Cfg.subswitch;
   localparam int NumRows = NumPorts / Subswitch;
+  localparam int ColumnDepth = Cfg.column_depth;
+  localparam int Reserved = MaxPacketFlits;
 
-  // Ready cycles after which an allocated VC must have been granted
+  // Cycles with an open path, a readable bank and a free input, twice in a row, after
+  // which an allocated head must have been granted
   localparam int LivenessBound = 64;
 
-  // Cycles the DR9 body flits may wait once visible
-  localparam int Dr9Bound = 6;
+  // Packets queued per VC at most
+  localparam int QueueCap = 3;
 
-  // Flits queued per VC at most
-  localparam int QueueCap = 7;
+  // Cycles from a switch grant until the flit can leave its column buffer
+  localparam int ColumnLatency = 2;
 
-  typedef struct {
-    int packet;
-    bit head;
-    bit tail;
-    int port;
+  typedef struct packed {
+    int               id;
+    int               length;
+    int               port;
+    int               out_vc;
+    int               rank;
+    logic [2:0][31:0] arrive;
+    logic [2:0]       bank;
+  } packet_s;
+
+  typedef struct packed {
+    int id;
+    int index;
     int out_vc;
-    int rank;
-    bit bank;
-    int arrive;
-  } flit_s;
+    int ready_at;
+  } column_flit_s;
+
+  typedef struct packed {
+    int id;
+    int row;
+    int length;
+    int sent;
+  } drain_s;
+
+  typedef struct packed {
+    int due;
+    int vc;
+  } credit_s;
 
   // DUT connections
   vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] cand;
   vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] sa_cand;
+  logic        [NumPorts-1:0][  NumVcs-1:0] ready;
+  send_t       [NumPorts-1:0]               send;
   logic        [NumPorts-1:0]               avoid_valid;
   logic        [NumPorts-1:0]               avoid_bank;
-  logic        [NumPorts-1:0][  NumVcs-1:0] can_send;
-  logic        [NumPorts-1:0][  NumVcs-1:0] can_send_last;
   logic        [ NumRows-1:0][NumPorts-1:0] col_free;
+  in_grant_t   [NumPorts-1:0]               va_offer;
   in_grant_t   [NumPorts-1:0]               va_grant;
+  logic        [NumPorts-1:0][  NumVcs-1:0] draw;
+  logic        [NumPorts-1:0][         1:0] draw_length;
+  logic        [NumPorts-1:0]               request_port;
   in_grant_t   [NumPorts-1:0]               sa_grant;
   xbar_grant_t [ NumRows-1:0][NumPorts-1:0] xbar_grant;
-  logic        [NumPorts-1:0][  NumVcs-1:0] draw;
-  logic        [NumPorts-1:0][  NumVcs-1:0] held;
-  logic        [NumPorts-1:0]               request_port;
-  logic        [NumPorts-1:0][  NumVcs-1:0] release_vc;
-  in_grant_t   [NumPorts-1:0]               va_offer;
   logic                                     dut_rst_n;
   logic        [NumPorts-1:0]               slice_clk;
   logic        [NumPorts-1:0]               va_active;
@@ -73,16 +93,17 @@ module alloc_env #(
       .clk_i         (clk_i),
       .rst_ni        (dut_rst_n),
       .cand_i        (cand),
-      .release_i     (release_vc),
+      .ready_i       (ready),
       .va_offer_o    (va_offer),
       .va_grant_o    (va_grant),
-      .held_o        (held),
+      .draw_o        (draw),
+      .draw_length_o (draw_length),
       .request_port_o(request_port),
       .slice_clk_i   (slice_clk),
       .slice_active_o(va_active)
   );
 
-  // As in the router, the switch allocator sees a head as allocated from its registered VC grant on
+  // As in the router, switch allocation sees a head as allocated from its VC grant on
   always_comb begin
     sa_cand = cand;
     for (int i = 0; i < NumPorts; i++) begin
@@ -93,53 +114,87 @@ module alloc_env #(
   cj_switch_alloc #(
       .Cfg(Cfg)
   ) u_switch_alloc (
-      .clk_i        (clk_i),
-      .rst_ni       (dut_rst_n),
-      .cand_i       (sa_cand),
-      .avoid_valid_i(avoid_valid),
-      .avoid_bank_i (avoid_bank),
-      .can_send_i   (can_send),
-      .col_free_i   (col_free),
-      .held_i       (held),
-      .va_offer_i   (va_offer),
-      .va_grant_i   (va_grant),
-      .sa_grant_o   (sa_grant),
-      .xbar_grant_o (xbar_grant),
-      .draw_o       (draw),
-      .release_o    (release_vc),
+      .clk_i         (clk_i),
+      .rst_ni        (dut_rst_n),
+      .cand_i        (sa_cand),
+      .send_i        (send),
+      .avoid_valid_i (avoid_valid),
+      .avoid_bank_i  (avoid_bank),
+      .col_free_i    (col_free),
+      .va_offer_i    (va_offer),
+      .va_grant_i    (va_grant),
+      .sa_grant_o    (sa_grant),
+      .xbar_grant_o  (xbar_grant),
       .slice_clk_i   (slice_clk),
       .slice_active_o(sa_active)
   );
 
-  // Model state
-  flit_s queue             [NumPorts][NumVcs] [$];
-  bit    allocated         [NumPorts][NumVcs];
-  int    owner             [NumPorts][NumVcs];
-  bit    next_bank         [NumPorts][NumVcs];
-  int    ready_wait        [NumPorts][NumVcs];
-  int    cycle;
-  int    next_packet;
-  int    errors;
-  int    flits_made;
-  int    flits_granted;
-  int    spec_grants;
-  int    worst_wait;
+  // Input port model
+  packet_s      queue           [NumPorts] [  NumVcs] [$];
+  int           popped          [NumPorts] [  NumVcs];
+  bit           allocated       [NumPorts] [  NumVcs];
+  bit           send_active     [NumPorts];
+  int           send_vc         [NumPorts];
+
+  // Credit manager model
+  int           used            [NumPorts] [  NumVcs];
+  int           depth           [NumPorts];
+  int           class_cap       [NumPorts] [       2];
+  bit           ready_q         [NumPorts] [  NumVcs];
+  credit_s      credits         [NumPorts] [       $];
+
+  // Column buffer and drain model
+  int           reserved        [ NumRows] [NumPorts];
+  bit           col_free_q      [ NumRows] [NumPorts];
+  column_flit_s column          [ NumRows] [NumPorts] [$];
+  drain_s       drain_order     [NumPorts] [       $];
+  int           path_owner      [ NumRows] [NumPorts];
+
+  // Last cycle's draws, offers and input-pick view
+  int           draw_vc_last    [NumPorts];
+  int           draw_length_last[NumPorts];
+  bit           offer_last      [NumPorts];
+  int           offer_vc_last   [NumPorts];
+  int           offer_port_last [NumPorts];
+  int           offer_rank_last [NumPorts];
+  bit           eligible_last   [NumPorts] [  NumVcs];
+  int           rank_last       [NumPorts] [  NumVcs];
+  int           top_rank_last   [NumPorts];
+
+  // Liveness
+  bit           live_last       [NumPorts] [  NumVcs];
+  int           live_wait       [NumPorts] [  NumVcs];
+
+  // Per-packet event cycles for the directed cases
+  int           va_cycle        [int];
+  int           head_cycle      [int];
+  int           tail_cycle      [int];
+
+  int           cycle;
+  int           next_packet;
+  int           errors;
+  int           flits_made;
+  int           flits_granted;
+  int           flits_delivered;
+  int           spec_grants;
+  int           worst_wait;
+  int           window_start;
+  int           window_flits;
 
   // Stimulus knobs, in percent
-  int    new_rate;
-  int    credit_rate;
-  int    column_rate;
-  int    avoid_rate;
-  int    hot_ports;
-
-  // Directed-case bookkeeping
-  int    dr9_body_packet;
-  int    dr9_head_packet;
-  int    dr9_tail_cycle;
-  int    dr9_head_va_cycle;
+  int           new_rate;
+  int           credit_rate;
+  int           drain_rate;
+  int           avoid_rate;
+  int           gap_rate;
+  int           hot_ports;
 
   function automatic int pct(int rate);
     return ($urandom_range(99) < rate) ? 1 : 0;
+  endfunction
+
+  function automatic int row_of(int input_port);
+    return input_port / Subswitch;
   endfunction
 
   function automatic int out_vc_for(int vc, int port);
@@ -148,87 +203,157 @@ module alloc_env #(
     return vc;
   endfunction
 
+  // Reservation rule of the link: with the packet counted whole, the shared pool
+  // and the class cap must still hold
+  function automatic bit allowed(int port, int vc, int length);
+    int pool;
+    int per_class[2];
+    pool = 0;
+    per_class[0] = 0;
+    per_class[1] = 0;
+    for (int w = 0; w < NumVcs; w++) begin
+      int count;
+      int excess;
+      count  = used[port][w] + ((w == vc) ? length : 0);
+      excess = (count > Reserved) ? count - Reserved : 0;
+      pool += excess;
+      per_class[(w>=VcsPerClass)?1 : 0] += excess;
+    end
+    return pool <= depth[port] - Reserved * NumVcs && per_class[0] <= class_cap[port][0]
+        && per_class[1] <= class_cap[port][1];
+  endfunction
+
+  // Terminal, local at reset caps, and a tight buffer whose pool binds
+  task automatic set_profiles(bit roomy);
+    for (int o = 0; o < NumPorts; o++) begin
+      if (roomy) begin
+        depth[o] = 512;
+        class_cap[o][0] = 370;
+        class_cap[o][1] = 370;
+      end else begin
+        case (o % 3)
+          0: begin
+            depth[o] = 50;
+            class_cap[o][0] = 16;
+            class_cap[o][1] = 16;
+          end
+          1: begin
+            depth[o] = 64;
+            class_cap[o][0] = 34;
+            class_cap[o][1] = 34;
+          end
+          default: begin
+            depth[o] = 24;
+            class_cap[o][0] = 4;
+            class_cap[o][1] = 3;
+          end
+        endcase
+      end
+    end
+  endtask
+
   task automatic add_packet(int input_port, int vc, int length, int port, int out_vc, int rank,
                             int first_arrive, int gap);
-    int arrive;
+    packet_s packet;
+    int      arrive;
+    packet = '0;
+    packet.id = next_packet;
+    packet.length = length;
+    packet.port = port;
+    packet.out_vc = out_vc;
+    packet.rank = rank;
     arrive = first_arrive;
     for (int k = 0; k < length; k++) begin
-      flit_s flit;
-      flit.packet = next_packet;
-      flit.head = (k == 0);
-      flit.tail = (k == length - 1);
-      flit.port = port;
-      flit.out_vc = out_vc;
-      flit.rank = rank;
-      flit.bank = next_bank[input_port][vc];
-      flit.arrive = arrive;
-      next_bank[input_port][vc] = pct(85) ? !next_bank[input_port][vc] : next_bank[input_port][vc];
-      queue[input_port][vc].push_back(flit);
-      arrive += (gap > 0) ? gap : 1 + ((pct(30) != 0) ? $urandom_range(3) : 0);
-      flits_made++;
+      packet.arrive[k] = arrive;
+      packet.bank[k]   = 1'($urandom_range(1));
+      arrive += (gap >= 0) ? gap + 1 : 1 + ((pct(gap_rate) != 0) ? $urandom_range(1, 4) : 0);
     end
+    queue[input_port][vc].push_back(packet);
+    flits_made += length;
     next_packet++;
   endtask
+
+  function automatic int last_arrival(int input_port, int vc);
+    packet_s packet;
+    if (queue[input_port][vc].size() == 0) return cycle;
+    packet = queue[input_port][vc][$];
+    return packet.arrive[packet.length-1];
+  endfunction
 
   task automatic make_traffic();
     for (int i = 0; i < NumPorts; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        int length;
         int port;
         int start;
-        if (queue[i][v].size() + 3 > QueueCap || pct(new_rate) == 0) continue;
-        length = 1 + $urandom_range(2);
-        port   = (hot_ports > 0) ? $urandom_range(hot_ports - 1) : $urandom_range(NumPorts - 1);
-        start  = (queue[i][v].size() == 0) ? cycle + 1 : queue[i][v][$].arrive + 1;
-        add_packet(i, v, length, port, out_vc_for(v, port), $urandom_range(15), start, 0);
+        if (queue[i][v].size() >= QueueCap || pct(new_rate) == 0) continue;
+        port  = (hot_ports > 0) ? $urandom_range(hot_ports - 1) : $urandom_range(NumPorts - 1);
+        start = last_arrival(i, v) + 1;
+        if (start <= cycle) start = cycle + 1;
+        add_packet(i, v, $urandom_range(1, 3), port, out_vc_for(v, port), $urandom_range(15), start,
+                   -1);
       end
     end
   endtask
 
-  function automatic bit visible(int input_port, int vc, int index);
-    return queue[input_port][vc].size() > index && queue[input_port][vc][index].arrive <= cycle;
+  // Next head not yet popped: behind the open packet while that packet is being sent
+  function automatic int head_index(int input_port, int vc);
+    return (popped[input_port][vc] > 0) ? 1 : 0;
   endfunction
 
-  // Candidates as an input port shows them in this cycle
+  function automatic bit head_visible(int input_port, int vc);
+    int index;
+    index = head_index(input_port, vc);
+    return queue[input_port][vc].size() > index && queue[input_port][vc][index].arrive[0] <= cycle;
+  endfunction
+
+  function automatic packet_s head_of(int input_port, int vc);
+    return queue[input_port][vc][head_index(input_port, vc)];
+  endfunction
+
+  // Input ports, credit managers and column buffers as seen in this cycle
   task automatic drive();
     for (int i = 0; i < NumPorts; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
         vc_cand_t c;
-        c = '0;
-        c.allocated = allocated[i][v];
-        if (visible(i, v, 0)) begin
-          flit_s front;
-          front = queue[i][v][0];
+        c = vc_cand_t'($urandom);
+        c.valid = 1'b0;
+        if (head_visible(i, v)) begin
+          packet_s head;
+          head = head_of(i, v);
           c.valid = 1'b1;
-          c.head = front.head;
-          c.tail = front.tail;
-          c.port = PortWidth'(front.port);
-          c.out_vc = VcWidth'(front.out_vc);
-          c.rank = RankWidth'(front.rank);
-          c.bank = front.bank;
-          if (!front.tail && visible(i, v, 1)) begin
-            c.second_valid = 1'b1;
-            c.second_tail  = queue[i][v][1].tail;
-            c.second_bank  = queue[i][v][1].bank;
-          end
-        end else begin
-          // Idle fields carry noise to catch a read of an invalid candidate
-          c.port   = PortWidth'($urandom);
-          c.out_vc = VcWidth'($urandom);
-          c.rank   = RankWidth'($urandom);
+          c.allocated = allocated[i][v];
+          c.length = 2'(head.length);
+          c.port = PortWidth'(head.port);
+          c.out_vc = VcWidth'(head.out_vc);
+          c.rank = RankWidth'(head.rank);
+          c.bank = head.bank[0];
         end
         cand[i][v] = c;
       end
+
+      send[i] = send_t'($urandom);
+      send[i].active = 1'b0;
+      if (send_active[i]) begin
+        packet_s packet;
+        int      index;
+        packet = queue[i][send_vc[i]][0];
+        index = popped[i][send_vc[i]];
+        send[i].active = 1'b1;
+        send[i].vc = VcWidth'(send_vc[i]);
+        send[i].flit_valid = packet.arrive[index] <= cycle;
+        send[i].flit_tail = index == packet.length - 1;
+        send[i].flit_bank = packet.bank[index];
+      end
+
       avoid_valid[i] = pct(avoid_rate) != 0;
-      avoid_bank[i]  = $urandom_range(1) != 0;
+      avoid_bank[i]  = 1'($urandom_range(1));
     end
-    // A credit flag is read at the input pick and stands for the draw a cycle later
-    can_send_last = can_send;
+
     for (int o = 0; o < NumPorts; o++) begin
-      for (int v = 0; v < NumVcs; v++) can_send[o][v] = pct(credit_rate) != 0;
+      for (int v = 0; v < NumVcs; v++) ready[o][v] = ready_q[o][v];
     end
     for (int r = 0; r < NumRows; r++) begin
-      for (int o = 0; o < NumPorts; o++) col_free[r][o] = pct(column_rate) != 0;
+      for (int o = 0; o < NumPorts; o++) col_free[r][o] = col_free_q[r][o];
     end
   endtask
 
@@ -239,181 +364,347 @@ module alloc_env #(
 
   // Check this cycle's outputs against the model, then advance the model
   task automatic check();
-    bit          va_to        [NumPorts] [  NumVcs];
-    int          va_per_output[NumPorts];
-    xbar_grant_t expect_xbar  [ NumRows] [NumPorts];
-    int          expect_draw  [NumPorts] [  NumVcs];
-    bit          sa_to        [NumPorts] [  NumVcs];
-    bit          acquired     [NumPorts] [  NumVcs];
+    bit          va_now      [NumPorts] [  NumVcs];
+    bit          head_now    [NumPorts] [  NumVcs];
+    int          draw_vc_now [NumPorts];
+    int          draw_len_now[NumPorts];
+    bit          draw_used   [NumPorts];
+    bit          granted_to  [NumPorts];
+    int          granted_rank[NumPorts];
+    xbar_grant_t expect_xbar [ NumRows] [NumPorts];
+    bit          live_now    [NumPorts] [  NumVcs];
 
-    foreach (va_per_output[o]) va_per_output[o] = 0;
-    for (int o = 0; o < NumPorts; o++) begin
+    for (int i = 0; i < NumPorts; i++) begin
+      draw_used[i] = 0;
+      granted_to[i] = 0;
+      granted_rank[i] = -1;
       for (int v = 0; v < NumVcs; v++) begin
-        expect_draw[o][v] = 0;
-        acquired[o][v] = 0;
+        va_now[i][v]   = 0;
+        head_now[i][v] = 0;
       end
     end
     for (int r = 0; r < NumRows; r++) begin
       for (int o = 0; o < NumPorts; o++) expect_xbar[r][o] = '0;
     end
 
-    // Output requests
+    // Outputs named by a candidate
     for (int o = 0; o < NumPorts; o++) begin
       bit named;
       named = 0;
       for (int i = 0; i < NumPorts; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          if (visible(i, v, 0) && queue[i][v][0].port == o) named = 1;
+          if (head_visible(i, v) && head_of(i, v).port == o) named = 1;
         end
       end
       if (request_port[o] !== named)
         fail($sformatf("request_port[%0d] is %0b", o, request_port[o]));
     end
 
-    // VC grants
-    for (int i = 0; i < NumPorts; i++) begin
-      for (int v = 0; v < NumVcs; v++) va_to[i][v] = 0;
-      if (va_grant[i].valid) begin
-        int v;
-        v = int'(va_grant[i].vc);
-        if (v >= NumVcs || !visible(i, v, 0)) begin
-          fail($sformatf("VA grant to input %0d VC %0d without a flit", i, v));
-          continue;
-        end
-        if (!queue[i][v][0].head || allocated[i][v]) begin
-          fail($sformatf("VA grant to input %0d VC %0d that is no free head", i, v));
-          continue;
-        end
-        begin
-          flit_s front;
-          front = queue[i][v][0];
-          if (owner[front.port][front.out_vc] >= 0) begin
-            fail($sformatf(
-                 "VA grant of held output VC (%0d,%0d) to input %0d", front.port, front.out_vc, i));
-          end
-          va_per_output[front.port]++;
-          if (va_per_output[front.port] > 1)
-            fail($sformatf("two VA grants for output %0d", front.port));
-          va_to[i][v] = 1;
-          acquired[front.port][front.out_vc] = 1;
-          if (front.packet == dr9_head_packet) dr9_head_va_cycle = cycle;
-        end
+    // Credit draws of this cycle's output pick
+    for (int o = 0; o < NumPorts; o++) begin
+      draw_vc_now[o]  = -1;
+      draw_len_now[o] = 0;
+      if (draw[o] == '0) continue;
+      if (!$onehot(draw[o])) begin
+        fail($sformatf("draw of output %0d is %b", o, draw[o]));
+        continue;
       end
+      for (int v = 0; v < NumVcs; v++) if (draw[o][v]) draw_vc_now[o] = v;
+      draw_len_now[o] = int'(draw_length[o]);
+      if (draw_len_now[o] < 1) fail($sformatf("draw of output %0d with length 0", o));
+      if (!ready_q[o][draw_vc_now[o]])
+        fail($sformatf("draw on (%0d,%0d) without ready", o, draw_vc_now[o]));
+      if (!allowed(o, draw_vc_now[o], draw_len_now[o]))
+        fail($sformatf(
+             "draw of %0d on (%0d,%0d) overdraws the buffer", draw_len_now[o], o, draw_vc_now[o]));
+      used[o][draw_vc_now[o]] += draw_len_now[o];
+      if (used[o][draw_vc_now[o]] > depth[o])
+        fail($sformatf("count of (%0d,%0d) above the buffer", o, draw_vc_now[o]));
     end
 
-    // The VC grant is registered, so the output VC shows as held in the cycle it is reported
+    // VC grants, which report last cycle's output pick
+    for (int i = 0; i < NumPorts; i++) begin
+      packet_s head;
+      int      v;
+      if (!va_grant[i].valid) continue;
+      v = int'(va_grant[i].vc);
+      if (v >= NumVcs || !head_visible(i, v) || allocated[i][v]) begin
+        fail($sformatf("VA grant to input %0d VC %0d without a free head", i, v));
+        continue;
+      end
+      head = head_of(i, v);
+      va_now[i][v] = 1;
+      va_cycle[head.id] = cycle;
+      if (!offer_last[i] || offer_vc_last[i] != v)
+        fail($sformatf("VA grant to input %0d VC %0d that was not offered", i, v));
+      if (granted_to[head.port]) fail($sformatf("two VA grants for output %0d", head.port));
+      granted_to[head.port]   = 1;
+      granted_rank[head.port] = head.rank;
+      if (draw_vc_last[head.port] != head.out_vc || draw_length_last[head.port] != head.length)
+        fail($sformatf("VA grant to input %0d without its draw on output %0d", i, head.port));
+      draw_used[head.port] = 1;
+    end
+
+    // Oldest offer first, and a grant whenever an offer could go
     for (int o = 0; o < NumPorts; o++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (held[o][v] !== (owner[o][v] >= 0 || acquired[o][v]))
-          fail($sformatf("held (%0d,%0d) is %0b", o, v, held[o][v]));
+      int top;
+      top = -1;
+      for (int i = 0; i < NumPorts; i++) begin
+        if (offer_last[i] && offer_port_last[i] == o && offer_rank_last[i] > top)
+          top = offer_rank_last[i];
+      end
+      if (top >= 0 && !granted_to[o]) fail($sformatf("output %0d granted no offer", o));
+      if (granted_to[o] && granted_rank[o] != top)
+        fail($sformatf("output %0d granted rank %0d with rank %0d offered", o, granted_rank[o], top
+             ));
+      if (draw_vc_last[o] >= 0 && !draw_used[o])
+        fail($sformatf("draw on output %0d without grant", o));
+    end
+
+    // Offers under decision now, and the input pick that made them
+    for (int i = 0; i < NumPorts; i++) begin
+      int v;
+      offer_last[i] = 0;
+      v = int'(va_offer[i].vc);
+      if (va_offer[i].valid) begin
+        if (v >= NumVcs || !head_visible(i, v) || allocated[i][v]) begin
+          fail($sformatf("VA offer of input %0d VC %0d without a free head", i, v));
+        end else begin
+          packet_s head;
+          head = head_of(i, v);
+          if (!eligible_last[i][v])
+            fail($sformatf("VA offer of input %0d VC %0d that was not eligible", i, v));
+          else if (rank_last[i][v] < top_rank_last[i])
+            fail($sformatf("VA offer of input %0d VC %0d is not the oldest", i, v));
+          offer_last[i] = ready_q[head.port][head.out_vc];
+          offer_vc_last[i] = v;
+          offer_port_last[i] = head.port;
+          offer_rank_last[i] = head.rank;
+        end
+      end
+
+      // The offer register is not visible while its offer does not request, so the VC
+      // shown in it counts as eligible but is left out of the oldest rank
+      top_rank_last[i] = -1;
+      for (int w = 0; w < NumVcs; w++) begin
+        eligible_last[i][w] = 0;
+        if (!head_visible(i, w) || allocated[i][w]) continue;
+        if (va_grant[i].valid && int'(va_grant[i].vc) == w) continue;
+        if (!ready_q[head_of(i, w).port][head_of(i, w).out_vc]) continue;
+        eligible_last[i][w] = 1;
+        rank_last[i][w] = head_of(i, w).rank;
+        if (w == v) continue;
+        if (rank_last[i][w] > top_rank_last[i]) top_rank_last[i] = rank_last[i][w];
       end
     end
 
     // Switch grants
     for (int i = 0; i < NumPorts; i++) begin
-      for (int v = 0; v < NumVcs; v++) sa_to[i][v] = 0;
-      if (sa_grant[i].valid) begin
-        int v;
-        int row;
-        flit_s front;
-        v   = int'(sa_grant[i].vc);
-        row = i / Subswitch;
-        if (v >= NumVcs || !visible(i, v, 0)) begin
-          fail($sformatf("SA grant to input %0d VC %0d without a flit", i, v));
+      packet_s packet;
+      int      v;
+      int      index;
+      int      row;
+      int      o;
+      if (!sa_grant[i].valid) continue;
+      v   = int'(sa_grant[i].vc);
+      row = row_of(i);
+      if (send_active[i]) begin
+        if (v != send_vc[i]) begin
+          fail($sformatf("input %0d granted VC %0d inside the packet of VC %0d", i, v, send_vc[i]));
           continue;
         end
-        front = queue[i][v][0];
-        if (!allocated[i][v]) begin
-          if (!front.head || !va_to[i][v])
-            fail($sformatf("speculative SA grant to input %0d VC %0d without VA", i, v));
-          spec_grants++;
-        end else if (owner[front.port][front.out_vc] != front.packet) begin
-          fail($sformatf(
-               "SA grant to input %0d VC %0d whose packet does not own its output VC", i, v));
+        packet = queue[i][v][0];
+        index  = popped[i][v];
+        if (packet.arrive[index] > cycle) begin
+          fail($sformatf("input %0d granted a flit not yet received", i));
+          continue;
         end
-        if (!can_send_last[front.port][front.out_vc])
-          fail($sformatf("SA grant to input %0d without credit", i));
-        if (!col_free[row][front.port])
-          fail($sformatf("SA grant to input %0d without column slot", i));
-        if (avoid_valid[i] && avoid_bank[i] == front.bank)
-          fail($sformatf("SA grant to input %0d in avoided bank", i));
-        if (expect_xbar[row][front.port].valid)
-          fail($sformatf("two row grants for (%0d,%0d)", row, front.port));
-        expect_xbar[row][front.port].valid  = 1'b1;
-        expect_xbar[row][front.port].offset = 2'(i % Subswitch);
-        expect_draw[front.port][front.out_vc]++;
-        sa_to[i][v] = 1;
+      end else begin
+        if (v >= NumVcs || !head_visible(i, v)) begin
+          fail($sformatf("SA grant to input %0d VC %0d without a head", i, v));
+          continue;
+        end
+        packet = queue[i][v][0];
+        index  = 0;
+        if (!allocated[i][v] && !va_now[i][v]) begin
+          fail($sformatf("SA grant to input %0d VC %0d without VA", i, v));
+          continue;
+        end
+        if (!allocated[i][v]) spec_grants++;
+        head_now[i][v] = 1;
       end
+      o = packet.port;
+      if (avoid_valid[i] && avoid_bank[i] == packet.bank[index])
+        fail($sformatf("SA grant to input %0d in the avoided bank", i));
+      if (index == 0) begin
+        if (!col_free_q[row][o]) fail($sformatf("head into full column (%0d,%0d)", row, o));
+        if (path_owner[row][o] >= 0)
+          fail($sformatf(
+               "head of packet %0d into path (%0d,%0d) of packet %0d",
+               packet.id,
+               row,
+               o,
+               path_owner[row][o]
+               ));
+      end else if (path_owner[row][o] != packet.id) begin
+        fail($sformatf(
+             "body of packet %0d on path (%0d,%0d) of packet %0d",
+             packet.id,
+             row,
+             o,
+             path_owner[row][o]
+             ));
+      end
+      if (expect_xbar[row][o].valid) fail($sformatf("two grants for path (%0d,%0d)", row, o));
+      expect_xbar[row][o].valid  = 1'b1;
+      expect_xbar[row][o].head   = index == 0;
+      expect_xbar[row][o].length = (index == 0) ? 2'(packet.length) : 2'd0;
+      expect_xbar[row][o].offset = 2'(i % Subswitch);
     end
 
     for (int r = 0; r < NumRows; r++) begin
       for (int o = 0; o < NumPorts; o++) begin
-        if (xbar_grant[r][o].valid !== expect_xbar[r][o].valid
-            || (xbar_grant[r][o].valid && xbar_grant[r][o].offset !== expect_xbar[r][o].offset)) begin
-          fail($sformatf("crossbar grant (%0d,%0d) mismatch", r, o));
-        end
+        xbar_grant_t seen;
+        seen = xbar_grant[r][o];
+        if (seen.valid !== expect_xbar[r][o].valid || (seen.valid && (seen.head !== expect_xbar[r][o].head
+            || seen.offset !== expect_xbar[r][o].offset
+            || (seen.head && seen.length !== expect_xbar[r][o].length))))
+          fail($sformatf(
+               "crossbar grant (%0d,%0d) is %p, expected %p", r, o, seen, expect_xbar[r][o]));
       end
     end
+
+    // Liveness of allocated heads
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        bit      holds;
+        packet_s head;
+        live_now[i][v] = 0;
+        holds = head_visible(i, v) && (allocated[i][v] || va_now[i][v]);
+        if (holds) begin
+          head = head_of(i, v);
+          live_now[i][v] = !send_active[i] && col_free_q[row_of(i)][head.port] && path_owner[
+              row_of(i)][head.port] < 0 && !(avoid_valid[i] && avoid_bank[i] == head.bank[0]);
+        end
+        if (!holds || head_now[i][v]) begin
+          live_wait[i][v] = 0;
+        end else if (live_now[i][v] && live_last[i][v]) begin
+          live_wait[i][v]++;
+          if (live_wait[i][v] > worst_wait) worst_wait = live_wait[i][v];
+          if (live_wait[i][v] == LivenessBound)
+            fail($sformatf("allocated head of input %0d VC %0d not granted", i, v));
+        end
+        live_last[i][v] = live_now[i][v];
+      end
+    end
+
+    // Advance the input ports
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int v = 0; v < NumVcs; v++) if (va_now[i][v]) allocated[i][v] = 1;
+    end
+    for (int i = 0; i < NumPorts; i++) begin
+      packet_s      packet;
+      column_flit_s flit;
+      int           v;
+      int           index;
+      int           row;
+      if (!sa_grant[i].valid) continue;
+      v = int'(sa_grant[i].vc);
+      if (v >= NumVcs || queue[i][v].size() == 0) continue;
+      if (send_active[i] && v != send_vc[i]) continue;
+      packet = queue[i][v][0];
+      index = popped[i][v];
+      row = row_of(i);
+      flits_granted++;
+      window_flits++;
+      flit.id = packet.id;
+      flit.index = index;
+      flit.out_vc = packet.out_vc;
+      flit.ready_at = cycle + ColumnLatency;
+      column[row][packet.port].push_back(flit);
+      if (index == 0) begin
+        drain_s entry;
+        entry.id = packet.id;
+        entry.row = row;
+        entry.length = packet.length;
+        entry.sent = 0;
+        head_cycle[packet.id] = cycle;
+        allocated[i][v] = 0;
+        reserved[row][packet.port] += packet.length;
+        drain_order[packet.port].push_back(entry);
+      end
+      if (index == packet.length - 1) begin
+        tail_cycle[packet.id] = cycle;
+        void'(queue[i][v].pop_front());
+        popped[i][v] = 0;
+        send_active[i] = 0;
+        path_owner[row][packet.port] = -1;
+      end else begin
+        popped[i][v] = index + 1;
+        send_active[i] = 1;
+        send_vc[i] = v;
+        path_owner[row][packet.port] = packet.id;
+      end
+    end
+
+    // Outputs drain whole packets in head-grant order
     for (int o = 0; o < NumPorts; o++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (expect_draw[o][v] > 1) fail($sformatf("two flits on output VC (%0d,%0d)", o, v));
-        if (draw[o][v] !== (expect_draw[o][v] > 0))
-          fail($sformatf("draw (%0d,%0d) mismatch", o, v));
+      drain_s       entry;
+      column_flit_s flit;
+      if (drain_order[o].size() == 0 || pct(drain_rate) == 0) continue;
+      entry = drain_order[o][0];
+      if (column[entry.row][o].size() == 0) continue;
+      flit = column[entry.row][o][0];
+      if (flit.ready_at > cycle) continue;
+      if (flit.id != entry.id || flit.index != entry.sent) begin
+        fail($sformatf(
+             "output %0d expects flit %0d of packet %0d, column holds flit %0d of %0d",
+             o,
+             entry.sent,
+             entry.id,
+             flit.index,
+             flit.id
+             ));
       end
+      void'(column[entry.row][o].pop_front());
+      reserved[entry.row][o]--;
+      flits_delivered++;
+      credits[o].push_back('{due: cycle + $urandom_range(3, 8), vc: flit.out_vc});
+      entry.sent++;
+      if (entry.sent == entry.length) void'(drain_order[o].pop_front());
+      else drain_order[o][0] = entry;
     end
 
-    // Liveness of allocated VCs
-    for (int i = 0; i < NumPorts; i++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        bit ready;
-        ready = 0;
-        if (allocated[i][v] && visible(i, v, 0)) begin
-          flit_s front;
-          front = queue[i][v][0];
-          ready = can_send_last[front.port][front.out_vc] && col_free[i / Subswitch][front.port]
-              && !(avoid_valid[i] && avoid_bank[i] == front.bank);
-        end
-        if (!ready || sa_to[i][v]) begin
-          ready_wait[i][v] = 0;
-        end else begin
-          ready_wait[i][v]++;
-          if (ready_wait[i][v] > worst_wait) worst_wait = ready_wait[i][v];
-          if (ready_wait[i][v] == LivenessBound)
-            fail($sformatf("input %0d VC %0d ready and not granted", i, v));
-        end
-      end
+    // Credits return one per output and cycle
+    for (int o = 0; o < NumPorts; o++) begin
+      if (credits[o].size() == 0 || credits[o][0].due > cycle || pct(credit_rate) == 0) continue;
+      used[o][credits[o][0].vc]--;
+      if (used[o][credits[o][0].vc] < 0)
+        fail($sformatf("count of (%0d,%0d) below zero", o, credits[o][0].vc));
+      void'(credits[o].pop_front());
     end
 
-    // Advance the model
-    for (int i = 0; i < NumPorts; i++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        flit_s front;
-        if (!va_to[i][v] && !sa_to[i][v]) continue;
-        front = queue[i][v][0];
-        if (va_to[i][v]) begin
-          allocated[i][v] = 1;
-          owner[front.port][front.out_vc] = front.packet;
-        end
-        if (sa_to[i][v]) begin
-          void'(queue[i][v].pop_front());
-          flits_granted++;
-          if (front.packet == dr9_body_packet && !front.head) begin
-            if (cycle - front.arrive > Dr9Bound)
-              fail($sformatf("DR9 body flit waited %0d cycles", cycle - front.arrive));
-            if (front.tail) dr9_tail_cycle = cycle;
-          end
-          if (front.tail) begin
-            allocated[i][v] = 0;
-            owner[front.port][front.out_vc] = -1;
-          end
-        end
+    // Registered views for the next cycle
+    for (int o = 0; o < NumPorts; o++) begin
+      draw_vc_last[o] = draw_vc_now[o];
+      draw_length_last[o] = draw_len_now[o];
+      for (int v = 0; v < NumVcs; v++) ready_q[o][v] = allowed(o, v, MaxPacketFlits);
+    end
+    for (int r = 0; r < NumRows; r++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        if (reserved[r][o] > ColumnDepth) fail($sformatf("column (%0d,%0d) overfilled", r, o));
+        col_free_q[r][o] = reserved[r][o] <= ColumnDepth - MaxPacketFlits;
       end
     end
   endtask
 
   function automatic bit empty();
     for (int i = 0; i < NumPorts; i++) begin
+      if (send_active[i]) return 0;
       for (int v = 0; v < NumVcs; v++) if (queue[i][v].size() != 0) return 0;
+    end
+    for (int o = 0; o < NumPorts; o++) begin
+      if (drain_order[o].size() != 0 || credits[o].size() != 0) return 0;
     end
     return 1;
   endfunction
@@ -428,97 +719,198 @@ module alloc_env #(
     cycle++;
   endtask
 
-  task automatic set_knobs(int new_pct, int credit_pct, int column_pct, int avoid_pct, int hot);
+  task automatic set_knobs(int new_pct, int credit_pct, int drain_pct, int avoid_pct, int gap_pct,
+                           int hot);
     new_rate = new_pct;
     credit_rate = credit_pct;
-    column_rate = column_pct;
+    drain_rate = drain_pct;
     avoid_rate = avoid_pct;
+    gap_rate = gap_pct;
     hot_ports = hot;
   endtask
 
-  // DR9: inputs 0 and 1 share row 0. Input 1 holds output VC (2, 0) while its
-  // body is late, and input 0 brings an older head for the same output VC.
-  task automatic run_dr9();
-    int body_packet;
-    set_knobs(0, 100, 100, 0, 0);
-    body_packet = next_packet;
-    add_packet(1, 0, 3, 2, 0, 0, cycle + 1, 12);
-    dr9_body_packet = body_packet;
-    dr9_head_packet = next_packet;
-    add_packet(0, 0, 1, 2, 0, 15, cycle + 4, 0);
-    // Traffic of input 0 on another VC to the same output keeps the row busy
-    add_packet(0, 1, 3, 2, 1, 15, cycle + 12, 1);
-    repeat (60) step(0);
-    if (dr9_tail_cycle < 0) fail("DR9 body packet never finished");
-    if (dr9_head_va_cycle >= 0 && dr9_head_va_cycle <= dr9_tail_cycle)
-      fail("DR9 head allocated before the tail left");
-    if (dr9_head_va_cycle < 0) fail("DR9 head never allocated");
-    if (!empty()) fail("DR9 case did not drain");
+  task automatic drain(int limit);
+    set_knobs(0, 100, 100, 0, 0, 0);
+    for (int k = 0; k < limit && !empty(); k++) step(0);
+    repeat (4) step(0);
+    if (!empty()) fail("packets left after the drain");
+  endtask
+
+  // Two 3-flit packets for one output VC from rows 0 and 1. Without held output VCs
+  // the second is allocated and crosses while the first is still being sent.
+  task automatic run_overlap();
+    int first;
+    int second;
+    set_knobs(0, 100, 100, 0, 0, 0);
+    first = next_packet;
+    add_packet(0, 0, 3, 2, 0, 8, cycle + 1, 0);
+    second = next_packet;
+    add_packet(Subswitch, 0, 3, 2, 0, 8, cycle + 1, 0);
+    repeat (30) step(0);
+    if (!tail_cycle.exists(first) || !tail_cycle.exists(second)) begin
+      fail("overlap case did not finish");
+    end else begin
+      int early;
+      int late;
+      early = (head_cycle[first] <= head_cycle[second]) ? first : second;
+      late  = (early == first) ? second : first;
+      if (va_cycle[late] > tail_cycle[early])
+        fail("second packet of one output VC allocated only after the first tail");
+      if (head_cycle[late] > tail_cycle[early])
+        fail("second packet of one output VC crossed only after the first tail");
+    end
+    drain(200);
+  endtask
+
+  // Three packets of one input, two VCs, on one output and then another. Each head
+  // must follow the tail before it in the next cycle.
+  task automatic run_back_to_back();
+    int first;
+    int last;
+    set_knobs(0, 100, 100, 0, 0, 0);
+    first = next_packet;
+    add_packet(0, 0, 3, 1, 0, 10, cycle + 1, 0);
+    add_packet(0, 1, 2, 1, 1, 5, cycle + 1, 0);
+    last = next_packet;
+    add_packet(0, 0, 1, 3, 0, 2, cycle + 4, 0);
+    repeat (40) step(0);
+    for (int id = first; id <= last; id++) begin
+      if (!head_cycle.exists(id) || !tail_cycle.exists(id))
+        fail("back-to-back case did not finish");
+    end
+    if (errors == 0) begin
+      if (head_cycle[first+1] != tail_cycle[first] + 1 || head_cycle[last] != tail_cycle[first+1] + 1)
+        fail($sformatf(
+             "bubble between packets: heads %0d %0d %0d, tails %0d %0d",
+             head_cycle[first],
+             head_cycle[first+1],
+             head_cycle[last],
+             tail_cycle[first],
+             tail_cycle[first+1]
+             ));
+    end
+    drain(200);
+  endtask
+
+  // A young head behind three inputs of its row that keep sending old packets to its output
+  task automatic run_young_head();
+    int young;
+    set_knobs(0, 100, 100, 0, 0, 0);
+    young = next_packet;
+    add_packet(0, 0, 1, 2, 0, 0, cycle + 1, 0);
+    for (int k = 0; k < 60; k++) begin
+      if (k >= 5 && k % 5 == 0) begin
+        for (int m = 1; m < Subswitch; m++) begin
+          for (int v = 0; v < 3; v++) begin
+            if (queue[m][v].size() < QueueCap)
+              add_packet(m, v, 3, 2, v, 15, last_arrival(m, v) + 1, 0);
+          end
+        end
+      end
+      step(0);
+    end
+    if (!head_cycle.exists(young)) fail("young head starved behind older packets");
+    drain(1000);
   endtask
 
   initial begin
-    int cycles;
+    int  cycles;
+    real throughput;
     done_o = 1'b0;
     errors = 0;
     cycle = 0;
     next_packet = 0;
     flits_made = 0;
     flits_granted = 0;
+    flits_delivered = 0;
     spec_grants = 0;
     worst_wait = 0;
-    dr9_body_packet = -1;
-    dr9_head_packet = -1;
-    dr9_tail_cycle = -1;
-    dr9_head_va_cycle = -1;
     for (int i = 0; i < NumPorts; i++) begin
+      send_active[i] = 0;
+      send_vc[i] = 0;
+      draw_vc_last[i] = -1;
+      draw_length_last[i] = 0;
+      offer_last[i] = 0;
+      top_rank_last[i] = -1;
       for (int v = 0; v < NumVcs; v++) begin
+        popped[i][v] = 0;
         allocated[i][v] = 0;
-        owner[i][v] = -1;
-        next_bank[i][v] = 0;
-        ready_wait[i][v] = 0;
+        used[i][v] = 0;
+        eligible_last[i][v] = 0;
+        rank_last[i][v] = 0;
+        live_last[i][v] = 0;
+        live_wait[i][v] = 0;
       end
     end
-    set_knobs(0, 100, 100, 0, 0);
+    for (int r = 0; r < NumRows; r++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        reserved[r][o]   = 0;
+        path_owner[r][o] = -1;
+      end
+    end
+    set_profiles(0);
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int v = 0; v < NumVcs; v++) ready_q[o][v] = allowed(o, v, MaxPacketFlits);
+    end
+    for (int r = 0; r < NumRows; r++) begin
+      for (int o = 0; o < NumPorts; o++) col_free_q[r][o] = 1;
+    end
+    set_knobs(0, 100, 100, 0, 0, 0);
     cand = '0;
+    send = '0;
     avoid_valid = '0;
     avoid_bank = '0;
-    can_send = '0;
-    can_send_last = '0;
+    ready = '0;
     col_free = '0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 4000;
 
     wait (start_i);
     repeat (2) @(negedge clk_i);
 
-    run_dr9();
+    run_overlap();
+    run_back_to_back();
+    run_young_head();
 
-    // Random phases: open, credit and column pressure, hot spot, bank pressure
+    // Random phases: open, credit and drain pressure, hot spot, bank pressure, late bodies
     for (int phase = 0; cycle < cycles; phase++) begin
       case (phase % 5)
-        0: set_knobs(20, 100, 100, 0, 0);
-        1: set_knobs(30, 70, 80, 20, 0);
-        2: set_knobs(40, 100, 100, 0, 2);
-        3: set_knobs(40, 60, 90, 10, 3);
-        default: set_knobs(30, 90, 90, 60, 0);
+        0: set_knobs(20, 100, 100, 0, 10, 0);
+        1: set_knobs(40, 50, 70, 20, 30, 0);
+        2: set_knobs(40, 100, 90, 0, 10, 2);
+        3: set_knobs(50, 40, 60, 10, 20, 3);
+        default: set_knobs(40, 90, 90, 60, 50, 0);
       endcase
       repeat (400) step(1);
     end
+    drain(4000);
 
-    // Drain with every resource free
-    set_knobs(0, 100, 100, 0, 0);
-    for (int k = 0; k < 2000 && !empty(); k++) step(0);
-    repeat (4) step(0);
-    if (!empty()) fail("flits left after the drain");
+    // Saturation with credits and outputs that never hold a packet back
+    set_profiles(1);
+    set_knobs(100, 100, 100, 0, 0, 0);
+    repeat (100) step(1);
+    window_start = cycle;
+    window_flits = 0;
+    repeat (1000) step(1);
+    throughput = real'(window_flits) / real'((cycle - window_start) * NumPorts);
+    drain(4000);
+
     for (int o = 0; o < NumPorts; o++) begin
       for (int v = 0; v < NumVcs; v++)
-      if (owner[o][v] >= 0) fail($sformatf("output VC (%0d,%0d) still owned", o, v));
+      if (used[o][v] != 0) fail($sformatf("credits of (%0d,%0d) not all back", o, v));
+      for (int r = 0; r < NumRows; r++)
+      if (reserved[r][o] != 0) fail($sformatf("column (%0d,%0d) still reserved", r, o));
     end
-    if (flits_granted != flits_made)
-      fail($sformatf("%0d flits made, %0d granted", flits_made, flits_granted));
+    if (flits_granted != flits_made || flits_delivered != flits_made)
+      fail($sformatf(
+           "%0d flits made, %0d granted, %0d delivered", flits_made, flits_granted, flits_delivered
+           ));
     if (spec_grants == 0) fail("no speculative grant seen");
 
-    $display("alloc %0d ports: %0d flits, %0d speculative grants, worst ready wait %0d, %0d errors",
-             NumPorts, flits_granted, spec_grants, worst_wait, errors);
+    $display("alloc %0d ports: %0d flits, %0d speculative heads, worst ready wait %0d", NumPorts,
+             flits_granted, spec_grants, worst_wait);
+    $display("alloc %0d ports: saturation throughput %0.3f flits per input and cycle", NumPorts,
+             throughput);
+    $display("alloc %0d ports: %0d errors", NumPorts, errors);
     if (errors == 0) $display("TEST PASSED");
     done_o = 1'b1;
   end
