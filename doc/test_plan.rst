@@ -28,15 +28,21 @@ alloc            cj_vc_alloc, cj_switch_alloc     one grant per output VC and pe
                                                   a credit flag in the cycle before, column slot or against avoid,
                                                   held VCs never offered, the row-starvation case of the design
                                                   review, liveness bound
-crossbar         cj_crossbar                      flits leave each output in grant order, nothing lost or
-                                                  duplicated, column buffers never overflow
-credit_mgr       cj_credit_mgr                    counts stay between 0 and B, several draws in one cycle never
-                                                  overdraw, class caps, credits while asleep, hold at initial
-                                                  counts while link is down
-credit_ahead     cj_credit_mgr (``CheckAhead``)   as credit_mgr, with every draw made from the flags of the cycle
-                                                  before, as the router's switch allocator draws
-ugal             cj_ugal, cj_progressive,         every estimate against the formula two cycles later, saturation
-                 cj_ep_route                      and penalty, each re-evaluation (candidate, tie, divert) and each
+crossbar         cj_crossbar                      packets of 1 to 3 flits from several rows, with gaps between
+                                                  their flits, leave each output whole and in head-grant order with
+                                                  no flit between head and tail, idle exactly while the next flit of
+                                                  the open packet is missing, nothing lost, column room for 3 flits
+credit_mgr       cj_credit_mgr                    ready bits exact every cycle against the credit rule, counts
+                                                  between 0 and B, random 1 to 3 flit packets only when allowed,
+                                                  class caps and pool, delayed credits, link down, flush and up,
+                                                  buffer size and caps changed on a drained port, far buffer never
+                                                  overfilled, clock gate on its own enable
+link_guard       cj_link_guard                    link state against a model of down, flush and up, link falling
+                                                  in the middle of a packet, flush after the rise until nothing
+                                                  committed is left, committed flag, one drop per discarded head
+ugal             cj_ugal, cj_progressive,         every estimate against the formula two cycles later, saturation,
+                 cj_ep_route                      penalty and a link not up read as full, each re-evaluation
+                                                  (candidate, tie, divert, no port whose link is not up) and each
                                                   source decision (mode, same group, N < 3, drops, UGAL-L compare,
                                                   progressive mark), intermediate never source or destination and
                                                   drawn about evenly, with 2, 3, 9, 17 and 129 groups

@@ -12,6 +12,7 @@ module cj_syn_progressive #(
     input logic [NumPorts-1:0][NumVcs-1:0][cj_pkg::CountWidth-1:0] credit_used_i,
     input logic [NumPorts-1:0] sleep_req_i,
     input logic [NumPorts-1:0] sleep_ack_i,
+    input cj_pkg::link_state_e [NumPorts-1:0] link_state_i,
     output cj_pkg::estimate_t estimate_o,
     input logic [Ports-1:0] link_up_i,
     input logic [cj_pkg::StampWidth-1:0] time_i,
@@ -43,6 +44,7 @@ module cj_syn_progressive #(
       .credit_used_i(credit_used_i),
       .sleep_req_i  (sleep_req_i),
       .sleep_ack_i  (sleep_ack_i),
+      .link_state_i (link_state_i),
       .estimate_o   (estimate_o),
       .table_o      (table_q)
   );

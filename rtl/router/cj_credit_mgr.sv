@@ -1,215 +1,301 @@
-// Credit counts of one output port against the downstream shared buffer.
-// A VC with nothing outstanding owns one reserved slot, and beyond that it
-// draws from the pool of depth - NumVcs slots, limited per class by its cap.
-// We share pool slots out by a prefix count over the VCs that need one, from a
-// rotating start, so all VCs flagged in can_send_o can draw in one cycle. With
-// CheckAhead set the flags are read a cycle before the draw, so every VC flagged
-// in the previous cycle is counted as drawing in this one.
+// Credit counts of one output port against a receiving buffer of B flits.
+// Every VC owns MaxPacketFlits reserved flits and shares a pool of B - 3 * NumVcs, which each class
+// may fill only up to its cap, and a head draws all the flits of its packet at once. ready_o says
+// whether a 3-flit packet would fit and is registered, so we work out next cycle's ready bits for
+// every draw the allocator could make (VC and length) and let the draw only pick one at the end.
 module cj_credit_mgr #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
-    parameter bit CheckAhead = 1'b0,
     localparam int unsigned NumVcs = Cfg.num_vcs,
     localparam int unsigned CountWidth = cj_pkg::CountWidth
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             link_up_i,
-    input  logic            [CountWidth-1:0]                 depth_i,
-    input  logic            [           1:0][CountWidth-1:0] class_cap_i,
-    input  logic            [    NumVcs-1:0]                 draw_i,
-    input  cj_pkg::credit_t                                  credit_i,
-    output logic            [    NumVcs-1:0]                 can_send_o,
-    output logic            [    NumVcs-1:0][CountWidth-1:0] used_o,
-    output logic                                             idle_o,
-    output logic                                             active_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  cj_pkg::link_state_e                                  state_i,
+    input  logic                [CountWidth-1:0]                 depth_i,
+    input  logic                [           1:0][CountWidth-1:0] class_cap_i,
+    input  logic                [    NumVcs-1:0]                 draw_i,
+    input  logic                [           1:0]                 draw_length_i,
+    input  cj_pkg::credit_t                                      credit_i,
+    output logic                [    NumVcs-1:0]                 ready_o,
+    output logic                [    NumVcs-1:0][CountWidth-1:0] used_o,
+    output logic                                                 idle_o,
+    output logic                                                 active_o
 );
 
   import cj_pkg::*;
 
-  localparam int unsigned VcIndexWidth = (NumVcs > 1) ? $clog2(NumVcs) : 1;
-  localparam int unsigned RankCountWidth = $clog2(NumVcs + 1);
+  localparam int unsigned Reserve = MaxPacketFlits;
+  localparam int unsigned Reserved = Reserve * NumVcs;
+  localparam int unsigned MaxStep = 2 * Reserve;
+  localparam int unsigned StepWidth = $clog2(MaxStep + 1);
+  localparam int unsigned FreeWidth = CountWidth + 2;
 
-  logic [      NumVcs-1:0][    CountWidth-1:0] used_q;
-  logic [             1:0][    CountWidth-1:0] pool_used_q;
-  logic [VcIndexWidth-1:0]                     start_q;
-  logic [      NumVcs-1:0]                     vc_class;
-  logic [      NumVcs-1:0]                     credit_hit;
-  logic [      NumVcs-1:0]                     want_pool;
-  logic [      NumVcs-1:0]                     in_flight;
-  logic [             1:0][RankCountWidth-1:0] flight_pool;
-  logic [      NumVcs-1:0]                     pool_ok;
-  logic [  CountWidth-1:0]                     pool_free;
-  logic [             1:0][    CountWidth-1:0] class_free;
-  logic [      NumVcs-1:0][RankCountWidth-1:0] ahead_total;
-  logic [      NumVcs-1:0][RankCountWidth-1:0] ahead_class;
-  logic [             1:0][RankCountWidth-1:0] pool_take;
-  logic [             1:0][RankCountWidth-1:0] pool_give;
-  logic                                        contention;
-  logic                                        change;
+  typedef logic [StepWidth-1:0] step_t;
+  typedef logic signed [FreeWidth-1:0] free_t;
+
+  logic  [    NumVcs-1:0][CountWidth-1:0]                used_q;
+  logic  [           1:0][CountWidth-1:0]                pool_q;
+  logic  [CountWidth-1:0]                                pool_size_q;
+  logic  [           1:0][CountWidth-1:0]                cap_q;
+  logic  [    NumVcs-1:0]                                ready_q;
+  logic  [CountWidth-1:0]                                pool_size_d;
+  logic                                                  live;
+  logic  [    NumVcs-1:0]                                vc_class;
+  logic  [    NumVcs-1:0]                                credit_hit;
+  logic  [    NumVcs-1:0]                                pool_give;
+  logic  [    NumVcs-1:0][CountWidth-1:0]                after_credit;
+  logic  [    NumVcs-1:0][ StepWidth-1:0]                held;
+  logic  [    NumVcs-1:0][           2:0][StepWidth-1:0] draw_step;
+  logic  [           1:0][CountWidth-1:0]                pool_left;
+  free_t                                                 pool_free;
+  free_t [           1:0]                                class_free;
+  logic  [     MaxStep:0]                                fits_pool;
+  logic  [           1:0][     MaxStep:0]                fits_class;
+  logic  [    NumVcs-1:0]                                ready_idle;
+  logic  [    NumVcs-1:0][           2:0][   NumVcs-1:0] ready_after;
+  logic  [    NumVcs-1:0]                                ready_drawn;
+  logic  [    NumVcs-1:0]                                ready_d;
+  logic  [           2:0]                                length_hot;
+  logic                                                  drawing;
+  logic  [           1:0][ StepWidth-1:0]                pool_take;
+  logic                                                  change;
+  logic                                                  config_change;
+
+  assign live = state_i == LinkUp;
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_class
     assign vc_class[v] = class_of_vc(VcWidth'(v));
   end
 
-  // Draws in flight
-  if (CheckAhead) begin : g_ahead
-    logic [NumVcs-1:0] can_send_q;
-
-    // Reset to all ones, the value it settles to when every credit is home, so an idle
-    // port keeps its clock gate closed.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        can_send_q <= '1;
-      end else begin
-        can_send_q <= can_send_o;
-      end
-    end
-
-    assign in_flight = can_send_q;
-  end else begin : g_now
-    assign in_flight = '0;
-  end
-
-  // Pool room, less the slots of draws in flight
+  // Credit returns
   always_comb begin
-    logic [CountWidth-1:0] pool_size;
-    logic [CountWidth-1:0] pool_used;
-    logic [1:0][CountWidth-1:0] class_used;
-    flight_pool = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      if (in_flight[v] && used_q[v] != '0) begin
-        flight_pool[vc_class[v]] = flight_pool[vc_class[v]] + 1'b1;
-      end
+      credit_hit[v] = live && credit_i.valid && 32'(credit_i.vc) == v && used_q[v] != '0;
+      pool_give[v] = credit_hit[v] && used_q[v] > CountWidth'(Reserve);
+      after_credit[v] = used_q[v] - CountWidth'(credit_hit[v]);
     end
     for (int c = 0; c < 2; c++) begin
-      class_used[c] = pool_used_q[c] + CountWidth'(flight_pool[c]);
-      class_free[c] = (class_cap_i[c] > class_used[c]) ? class_cap_i[c] - class_used[c] : '0;
-    end
-    pool_size = depth_i - CountWidth'(NumVcs);
-    pool_used = class_used[0] + class_used[1];
-    pool_free = (pool_size > pool_used) ? pool_size - pool_used : '0;
-  end
-
-  // Rotating prefix count over VCs that need a pool slot
-  always_comb begin
-    for (int v = 0; v < NumVcs; v++) begin
-      want_pool[v] = link_up_i && (used_q[v] != '0 || in_flight[v]);
-    end
-  end
-
-  always_comb begin
-    for (int v = 0; v < NumVcs; v++) begin
-      ahead_total[v] = '0;
-      ahead_class[v] = '0;
-      for (int w = 0; w < NumVcs; w++) begin
-        logic w_first;
-        // w is ahead of v when it comes earlier in the order that starts at start_q
-        w_first = (w >= 32'(start_q)) ? (v < 32'(start_q) || w < v) : (v < 32'(start_q) && w < v);
-        if (w != v && want_pool[w] && w_first) begin
-          ahead_total[v] = ahead_total[v] + 1'b1;
-          if (vc_class[w] == vc_class[v]) begin
-            ahead_class[v] = ahead_class[v] + 1'b1;
-          end
+      pool_left[c] = pool_q[c];
+      for (int v = 0; v < NumVcs; v++) begin
+        if (pool_give[v] && vc_class[v] == c[0]) begin
+          pool_left[c] = pool_left[c] - 1'b1;
         end
       end
-      pool_ok[v] = CountWidth'(ahead_total[v]) < pool_free
-          && CountWidth'(ahead_class[v]) < class_free[vc_class[v]];
     end
   end
 
-  assign can_send_o = ~want_pool | pool_ok;
-  assign contention = |(want_pool & ~pool_ok);
+  // Pool flits each VC would take. A VC holding n flits takes min(n, 3) more pool flits for
+  // another 3-flit packet, and max(n + L, 3) - max(n, 3) for an L-flit draw.
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [CountWidth-1:0] above;
+      above = (after_credit[v] > CountWidth'(Reserve)) ? after_credit[v] : CountWidth'(Reserve);
+      held[v] = (after_credit[v] < CountWidth'(Reserve)) ? StepWidth'(after_credit[v])
+          : StepWidth'(Reserve);
+      for (int l = 1; l <= 3; l++) begin
+        logic [CountWidth-1:0] grown;
+        grown = after_credit[v] + CountWidth'(l);
+        draw_step[v][l-1] = (grown > CountWidth'(Reserve)) ? StepWidth'(grown - above) : '0;
+      end
+    end
+  end
 
-  // Count changes
+  // Room left in the pool and in each class
+  always_comb begin
+    pool_free = free_t'(pool_size_q) - free_t'(pool_left[0]) - free_t'(pool_left[1]);
+    for (int c = 0; c < 2; c++) begin
+      class_free[c] = free_t'(cap_q[c]) - free_t'(pool_left[c]);
+    end
+    for (int k = 0; k <= MaxStep; k++) begin
+      fits_pool[k] = pool_free >= free_t'(k);
+      for (int c = 0; c < 2; c++) begin
+        fits_class[c][k] = class_free[c] >= free_t'(k);
+      end
+    end
+  end
+
+  // Next ready bits without a draw and for every possible draw
+  always_comb begin
+    for (int w = 0; w < NumVcs; w++) begin
+      ready_idle[w] = fits_pool[held[w]] && fits_class[vc_class[w]][held[w]];
+    end
+    for (int d = 0; d < NumVcs; d++) begin
+      for (int l = 1; l <= 3; l++) begin
+        for (int w = 0; w < NumVcs; w++) begin
+          step_t pool_step;
+          step_t class_step;
+          if (w == d) begin
+            pool_step  = step_t'(l) + held[d];
+            class_step = pool_step;
+          end else begin
+            pool_step  = draw_step[d][l-1] + held[w];
+            class_step = (vc_class[w] == vc_class[d]) ? pool_step : held[w];
+          end
+          ready_after[d][l-1][w] = fits_pool[pool_step] && fits_class[vc_class[w]][class_step];
+        end
+      end
+    end
+  end
+
+  // The draw arrives late, so it only selects
+  assign length_hot = {draw_length_i == 2'd3, draw_length_i == 2'd2, draw_length_i == 2'd1};
+  assign drawing = live && draw_i != '0;
+
+  always_comb begin
+    ready_drawn = '0;
+    for (int d = 0; d < NumVcs; d++) begin
+      for (int l = 0; l < 3; l++) begin
+        if (draw_i[d] && length_hot[l]) begin
+          ready_drawn = ready_drawn | ready_after[d][l];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!live) begin
+      ready_d = '1;
+    end else if (drawing) begin
+      ready_d = ready_drawn;
+    end else begin
+      ready_d = ready_idle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '1;
+    end else begin
+      ready_q <= ready_d;
+    end
+  end
+
+  always_comb begin
+    unique case (state_i)
+      LinkDown:  ready_o = '1;
+      LinkFlush: ready_o = '0;
+      default:   ready_o = ready_q;
+    endcase
+  end
+
+  // Count updates
   always_comb begin
     pool_take = '0;
-    pool_give = '0;
-    for (int v = 0; v < NumVcs; v++) begin
-      credit_hit[v] = link_up_i && credit_i.valid && 32'(credit_i.vc) == v;
-      if (draw_i[v] && !credit_hit[v] && used_q[v] != '0) begin
-        pool_take[vc_class[v]] = pool_take[vc_class[v]] + 1'b1;
-      end
-      if (credit_hit[v] && !draw_i[v] && used_q[v] > CountWidth'(1)) begin
-        pool_give[vc_class[v]] = pool_give[vc_class[v]] + 1'b1;
+    for (int d = 0; d < NumVcs; d++) begin
+      for (int l = 0; l < 3; l++) begin
+        if (draw_i[d] && length_hot[l]) begin
+          pool_take[vc_class[d]] = pool_take[vc_class[d]] | draw_step[d][l];
+        end
       end
     end
   end
 
-  assign change = link_up_i ? (|draw_i || |credit_hit) : (|used_q);
+  assign change = live ? (drawing || credit_hit != '0) : (used_q != '0);
 
-  // Counters, held at zero while the link is down
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q      <= '0;
-      pool_used_q <= '0;
+      used_q <= '0;
+      pool_q <= '0;
     end else if (change) begin
-      if (!link_up_i) begin
-        used_q      <= '0;
-        pool_used_q <= '0;
+      if (!live) begin
+        used_q <= '0;
+        pool_q <= '0;
       end else begin
         for (int v = 0; v < NumVcs; v++) begin
-          if (draw_i[v] && !credit_hit[v]) begin
-            used_q[v] <= used_q[v] + 1'b1;
-          end else if (credit_hit[v] && !draw_i[v]) begin
-            used_q[v] <= used_q[v] - 1'b1;
-          end
+          used_q[v] <= after_credit[v] + (draw_i[v] ? CountWidth'(draw_length_i) : '0);
         end
         for (int c = 0; c < 2; c++) begin
-          pool_used_q[c] <= pool_used_q[c] + CountWidth'(pool_take[c]) - CountWidth'(pool_give[c]);
+          pool_q[c] <= pool_left[c] + CountWidth'(pool_take[c]);
         end
       end
     end
   end
 
-  // Rotation moves only while VCs are turned away
+  // Buffer size and caps, loaded only when they change
+  assign pool_size_d   = (depth_i > CountWidth'(Reserved)) ? depth_i - CountWidth'(Reserved) : '0;
+  assign config_change = pool_size_d != pool_size_q || class_cap_i != cap_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_q <= '0;
-    end else if (contention) begin
-      start_q <= (32'(start_q) == NumVcs - 1) ? '0 : start_q + 1'b1;
+      pool_size_q <= '0;
+      cap_q       <= '0;
+    end else if (config_change) begin
+      pool_size_q <= pool_size_d;
+      cap_q       <= class_cap_i;
     end
   end
 
   assign used_o   = used_q;
-  assign idle_o   = ~|used_q;
+  assign idle_o   = used_q == '0;
 
-  // Without contention every flag is set, so the in-flight copy needs a clock edge only
-  // until it has caught up with all ones.
-  assign active_o = change || contention || (CheckAhead && in_flight != '1);
+  // Without a draw or credit the counts hold, so only a change of the idle ready bits or of
+  // the configuration needs an edge
+  assign active_o = change || config_change || (live ? ready_idle : '1) != ready_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
-  logic [1:0][CountWidth-1:0] pool_check;
-  always_comb begin
-    pool_check = '0;
-    for (int v = 0; v < NumVcs; v++) begin
-      if (used_q[v] != '0) begin
-        pool_check[vc_class[v]] = pool_check[vc_class[v]] + used_q[v] - 1'b1;
-      end
+  logic [CountWidth-1:0] depth_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      depth_q <= '0;
+    end else if (config_change || depth_i != depth_q) begin
+      depth_q <= depth_i;
     end
   end
 
-  a_draw_allowed :
-  assert property (link_up_i |-> (draw_i & ~(CheckAhead ? in_flight : can_send_o)) == '0);
-  a_credit_owed :
-  assert property (link_up_i && credit_i.valid |-> 32'(credit_i.vc) < NumVcs && used_q[credit_i.vc] != '0);
+  // Pool use and ready bits recomputed from the counts
+  logic [1:0][CountWidth-1:0] pool_check;
+  logic [NumVcs-1:0] ready_check;
+  always_comb begin
+    pool_check = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (used_q[v] > CountWidth'(Reserve)) begin
+        pool_check[vc_class[v]] = pool_check[vc_class[v]] + used_q[v] - CountWidth'(Reserve);
+      end
+    end
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [CountWidth+1:0] total;
+      logic [CountWidth+1:0] same;
+      logic [CountWidth+1:0] step;
+      step = (used_q[v] < CountWidth'(Reserve)) ? (CountWidth + 2)'(used_q[v])
+          : (CountWidth + 2)'(Reserve);
+      total = (CountWidth + 2)'(pool_check[0]) + (CountWidth + 2)'(pool_check[1]) + step;
+      same = (CountWidth + 2)'(pool_check[vc_class[v]]) + step;
+      ready_check[v] = total <= (CountWidth + 2)'(pool_size_q)
+          && same <= (CountWidth + 2)'(cap_q[vc_class[v]]);
+    end
+  end
+
+  a_draw_one_hot :
+  assert property ($onehot0(draw_i));
+  a_draw_length :
+  assert property (draw_i != '0 |-> draw_length_i != 2'd0);
+  a_draw_ready :
+  assert property (live |-> (draw_i & ~ready_o) == '0);
+  a_no_draw_in_flush :
+  assert property (state_i == LinkFlush |-> draw_i == '0);
+  a_ready_exact :
+  assert property (live && $stable(pool_size_q) && $stable(cap_q) |-> ready_o == ready_check);
   a_pool_tracks :
-  assert property (pool_used_q == pool_check);
+  assert property (pool_q == pool_check);
   a_pool_bound :
-  assert property (pool_used_q[0] + pool_used_q[1] <= depth_i - CountWidth'(NumVcs));
+  assert property (pool_q[0] + pool_q[1] <= pool_size_q);
   for (genvar c = 0; c < 2; c++) begin : g_check_class
     a_class_bound :
-    assert property (pool_take[c] != '0 |=> pool_used_q[c] <= class_cap_i[c]);
+    assert property (pool_q[c] <= cap_q[c]);
   end
-  for (genvar v = 0; v < NumVcs; v++) begin : g_check
-    a_used_bound :
-    assert property (used_q[v] <= depth_i);
+  for (genvar v = 0; v < NumVcs; v++) begin : g_check_vc
+    a_count_bound :
+    assert property (used_q[v] <= depth_q);
   end
-  a_zero_while_down :
-  assert property (!link_up_i |=> used_q == '0);
+  a_credit_owed :
+  assert property (live && credit_i.valid |-> 32'(credit_i.vc) < NumVcs
+      && used_q[credit_i.vc] != '0);
+  a_zero_unless_up :
+  assert property (!live |=> used_q == '0);
 `endif
 
 endmodule

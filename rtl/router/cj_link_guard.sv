@@ -1,49 +1,47 @@
-// Whole-packet discard toward an output across a link restart.
-// Flits granted while the link is down hold no counted credit, and a packet cut
-// by the link going down must not continue on the restarted link. We track each
-// output VC twice, at the credit draw and at the crossbar drain, and both views
-// agree on which packets are cut, because the crossbar drains in grant order.
+// Output side of one link across a restart.
+// While link-up is low every packet committed to this output is discarded at the crossbar drain,
+// the rest of one already on the link included, and after link-up rises we keep discarding until
+// no packet committed before is left. Only then do the credit counts go live again, so nothing
+// that was drawn against the old far-end buffer reaches the new one.
 module cj_link_guard #(
-    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
-    localparam int unsigned NumVcs = Cfg.num_vcs
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       link_up_i,
-    input  logic          [NumVcs-1:0] draw_i,
-    input  logic          [NumVcs-1:0] draw_head_i,
-    input  logic          [NumVcs-1:0] draw_tail_i,
-    output logic          [NumVcs-1:0] draw_o,
-    input  cj_pkg::flit_t              flit_i,
-    output logic                       ready_o,
-    output cj_pkg::flit_t              flit_o,
-    input  logic                       port_ready_i,
-    output logic                       active_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                link_up_i,
+    input  logic                draw_valid_i,
+    input  cj_pkg::flit_t       flit_i,
+    output logic                ready_o,
+    output cj_pkg::flit_t       flit_o,
+    input  logic                port_ready_i,
+    output cj_pkg::link_state_e state_o,
+    output logic                committed_o,
+    output logic                drop_o,
+    output logic                active_o
 );
 
   import cj_pkg::*;
 
-  localparam int unsigned InFlight = (Cfg.num_ports / Cfg.subswitch) * Cfg.column_depth;
-  localparam int unsigned FlightWidth = $clog2(InFlight + 1);
+  // Packets allocated but not yet in a column buffer, at most one per input VC, plus packets
+  // in the column buffers and the switch pipeline
+  localparam int unsigned MaxCommitted = Cfg.num_ports * Cfg.num_vcs
+      + (Cfg.num_ports / Cfg.subswitch) * Cfg.column_depth + 8;
+  localparam int unsigned CommitWidth = $clog2(MaxCommitted + 1);
 
-  logic [FlightWidth-1:0] in_xbar_q;
-  logic [FlightWidth-1:0] in_xbar_d;
-  logic [FlightWidth-1:0] stale_q;
-  logic [     NumVcs-1:0] draw_open_q;
-  logic [     NumVcs-1:0] doomed_q;
-  logic [     NumVcs-1:0] drain_open_q;
-  logic [     NumVcs-1:0] dropping_q;
-  logic [     NumVcs-1:0] drain_open_d;
-  logic [     NumVcs-1:0] dropping_d;
-  logic                   discard;
-  logic                   drain;
-  logic                   dropped;
+  link_state_e                   state_q;
+  link_state_e                   state_d;
+  logic        [CommitWidth-1:0] committed_q;
+  logic                          open_q;
+  logic                          discard;
+  logic                          drain;
+  logic                          tail_out;
 
   // Drain side
-  assign discard = flit_i.valid && (stale_q != '0 || dropping_q[flit_i.vc]);
+  assign discard = flit_i.valid && state_q != LinkUp;
   assign ready_o = port_ready_i || discard;
-  assign drain   = flit_i.valid && ready_o;
-  assign dropped = discard || !link_up_i;
+  assign drain = flit_i.valid && ready_o;
+  assign tail_out = drain && flit_i.tail;
+  assign drop_o = drain && discard && flit_i.head;
 
   always_comb begin
     flit_o = flit_i;
@@ -52,97 +50,71 @@ module cj_link_guard #(
     end
   end
 
-  // Flits in the crossbar, and those left from the link-down period
-  always_comb begin
-    in_xbar_d = in_xbar_q - FlightWidth'(drain);
-    for (int v = 0; v < NumVcs; v++) begin
-      in_xbar_d = in_xbar_d + FlightWidth'(draw_i[v]);
-    end
-  end
-
+  // A packet is open at the drain from its head to its tail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_xbar_q <= '0;
-      stale_q   <= '0;
-    end else begin
-      if (drain || draw_i != '0) begin
-        in_xbar_q <= in_xbar_d;
-      end
-      if (!link_up_i) begin
-        stale_q <= in_xbar_d;
-      end else if (drain && stale_q != '0) begin
-        stale_q <= stale_q - 1'b1;
-      end
+      open_q <= 1'b0;
+    end else if (drain) begin
+      open_q <= !flit_i.tail;
     end
   end
 
-  // Packet state per output VC at the drain
-  always_comb begin
-    drain_open_d = drain_open_q;
-    dropping_d   = dropping_q;
-    if (drain) begin
-      if (flit_i.tail) begin
-        drain_open_d[flit_i.vc] = 1'b0;
-        dropping_d[flit_i.vc]   = 1'b0;
-      end else if (flit_i.head) begin
-        drain_open_d[flit_i.vc] = 1'b1;
-        dropping_d[flit_i.vc]   = dropped;
-      end
+  // Committed packets
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+    end else if (draw_valid_i != tail_out) begin
+      committed_q <= draw_valid_i ? committed_q + 1'b1 : committed_q - 1'b1;
     end
+  end
+
+  assign committed_o = committed_q != '0;
+
+  // Link state. A draw in this cycle is a packet committed while the link was down, so it
+  // keeps the flush going as well.
+  always_comb begin
     if (!link_up_i) begin
-      dropping_d = dropping_d | drain_open_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_open_q <= '0;
-      dropping_q   <= '0;
-    end else if (drain || !link_up_i) begin
-      drain_open_q <= drain_open_d;
-      dropping_q   <= dropping_d;
-    end
-  end
-
-  // Packet state per output VC at the credit draw
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      draw_open_q <= '0;
-      doomed_q    <= '0;
+      state_d = LinkDown;
+    end else if (state_q == LinkUp) begin
+      state_d = LinkUp;
+    end else if (committed_q == '0 && !draw_valid_i) begin
+      state_d = LinkUp;
     end else begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (draw_i[v] && draw_tail_i[v]) begin
-          draw_open_q[v] <= 1'b0;
-          doomed_q[v]    <= 1'b0;
-        end else if (draw_i[v] && draw_head_i[v]) begin
-          draw_open_q[v] <= 1'b1;
-          doomed_q[v]    <= !link_up_i;
-        end else if (!link_up_i && draw_open_q[v]) begin
-          doomed_q[v] <= 1'b1;
-        end
-      end
+      state_d = LinkFlush;
     end
   end
 
-  // Flits of a cut packet never reach the link, so they take no credit
-  assign draw_o = draw_i & ~doomed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= LinkDown;
+    end else if (state_d != state_q) begin
+      state_q <= state_d;
+    end
+  end
 
-  // Clock enable. While the link is down the counts settle in a cycle unless flits drain.
-  assign active_o = drain || (draw_i != '0) || (!link_up_i && (stale_q != in_xbar_d
-      || (drain_open_q & ~dropping_q) != '0 || (draw_open_q & ~doomed_q) != '0));
+  assign state_o  = state_q;
+  assign active_o = drain || draw_valid_i || state_d != state_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
-  // Packet and count invariants
+  // Packet framing at the drain
   a_no_headless_flit :
-  assert property (drain && !flit_i.head |-> drain_open_q[flit_i.vc]);
+  assert property (flit_i.valid && !flit_i.head |-> open_q);
+  a_no_head_inside_packet :
+  assert property (flit_i.valid && flit_i.head |-> !open_q);
+  a_drain_committed :
+  assert property (tail_out |-> committed_q != '0 || draw_valid_i);
   a_count_in_range :
-  assert property (32'(in_xbar_q) <= InFlight && stale_q <= in_xbar_q);
-  a_drain_counted :
-  assert property (drain |-> in_xbar_q != '0);
+  assert property (32'(committed_q) <= MaxCommitted);
+
+  // The link goes live only with nothing left to discard
+  a_up_when_clear :
+  assert property (state_q != LinkUp && state_d == LinkUp |-> committed_q == '0 && !open_q);
+  a_state_legal :
+  assert property (state_q inside {LinkDown, LinkFlush, LinkUp});
 `endif
 
 endmodule

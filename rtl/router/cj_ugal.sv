@@ -2,7 +2,8 @@
 // charged the sleep penalty while the port sleeps or wakes, and registered. A second register
 // stage broadcasts the estimates to the endpoints and turns them into the costs and the global
 // port order that the progressive re-evaluation needs, so every decision sees the counts and
-// handshake levels of two cycles before. Registers load only when their inputs change.
+// handshake levels of two cycles before. A port whose link is not up reads as full and is never
+// offered for a progressive diversion. Registers load only when their inputs change.
 module cj_ugal #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -16,6 +17,7 @@ module cj_ugal #(
     input logic [NumPorts-1:0][NumVcs-1:0][cj_pkg::CountWidth-1:0] credit_used_i,
     input logic [NumPorts-1:0] sleep_req_i,
     input logic [NumPorts-1:0] sleep_ack_i,
+    input cj_pkg::link_state_e [NumPorts-1:0] link_state_i,
     output cj_pkg::estimate_t estimate_o,
     output cj_pkg::ugal_table_t table_o
 );
@@ -43,7 +45,11 @@ module cj_ugal #(
         if (sleep_req_i[p] || sleep_ack_i[p]) begin
           sum = sum + SumWidth'(cfg_i.sleep_penalty);
         end
-        estimate_next[p][c] = (sum > SumWidth'(EstimateMax)) ? EstimateMax : EstimateWidth'(sum);
+        if (sum > SumWidth'(EstimateMax) || link_state_i[p] != LinkUp) begin
+          estimate_next[p][c] = EstimateMax;
+        end else begin
+          estimate_next[p][c] = EstimateWidth'(sum);
+        end
       end
       estimate_load[p] = estimate_next[p] != estimate_q[p];
     end
@@ -62,6 +68,23 @@ module cj_ugal #(
       if (estimate_loaded_q != '0 || estimate_load != '0) begin
         estimate_loaded_q <= estimate_load;
       end
+    end
+  end
+
+  // Link state of the global ports, registered with the estimates so that the table sees both
+  // from the same cycle
+  logic [NumGlobal-1:0] global_up;
+  logic [NumGlobal-1:0] global_up_q;
+
+  for (genvar g = 0; g < NumGlobal; g++) begin : g_global_up
+    assign global_up[g] = link_state_i[Cfg.deep_first+g] == LinkUp;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_up_q <= '0;
+    end else if (global_up != global_up_q) begin
+      global_up_q <= global_up;
     end
   end
 
@@ -91,6 +114,7 @@ module cj_ugal #(
     logic [GroupWidth-1:0]          group_id;
     logic [GroupWidth:0]            num_groups;
     port_cfg_t [MaxGlobalPorts-1:0] global_cfg;
+    logic [MaxGlobalPorts-1:0]      global_up;
   } table_cfg_t;
 
   table_cfg_t table_cfg;
@@ -105,6 +129,7 @@ module cj_ugal #(
     table_cfg.num_groups = cfg_i.num_groups;
     for (int g = 0; g < NumGlobal; g++) begin
       table_cfg.global_cfg[g] = cfg_i.port[Cfg.deep_first+g];
+      table_cfg.global_up[g]  = global_up_q[g];
     end
   end
 
@@ -125,7 +150,8 @@ module cj_ugal #(
       logic [GroupWidth:0] group_sum;
       group_sum = (GroupWidth + 1)'(table_cfg.group_id)
           + (GroupWidth + 1)'(table_cfg.global_cfg[a].neighbour) + (GroupWidth + 1)'(1);
-      table_next.global_port[a] = table_cfg.global_cfg[a].role == RoleGlobal;
+      table_next.global_port[a] = table_cfg.global_cfg[a].role == RoleGlobal
+          && table_cfg.global_up[a];
       table_next.far_group[a] = (group_sum >= table_cfg.num_groups)
           ? GroupWidth'(group_sum - table_cfg.num_groups) : GroupWidth'(group_sum);
       for (int c = 0; c < 2; c++) begin
@@ -163,11 +189,15 @@ module cj_ugal #(
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_inputs_known :
-  assert property (!$isunknown({credit_used_i, sleep_req_i, sleep_ack_i}));
+  assert property (!$isunknown({credit_used_i, sleep_req_i, sleep_ack_i, link_state_i}));
   a_broadcast_follows :
   assert property (estimate_loaded_q == '0 |-> broadcast_q == estimate_q);
   a_table_follows :
   assert property (!table_load |-> table_q == table_next);
+  for (genvar a = 0; a < NumGlobal; a++) begin : g_check_global
+    a_down_never_offered :
+    assert property (table_q.global_port[a] |-> table_cfg_q.global_up[a]);
+  end
 `endif
 
 endmodule

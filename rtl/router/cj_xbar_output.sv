@@ -1,8 +1,8 @@
 // One crossbar output with its column of buffers.
-// Each grant to this output takes the next sequence number, several grants of
-// one cycle in row order, and the number travels with the flit into its column
-// buffer. The output drains whichever buffer head carries the drain pointer, so
-// flits leave in grant order whatever their row.
+// Each head grant to this output takes the next packet sequence number, several of one cycle in
+// row order, and the number travels with the head into its column buffer. The output sends the
+// head carrying the drain number and then stays on that row until the packet's tail, idling when
+// the next body flit has not reached the column yet, so packets never interleave on the link.
 module cj_xbar_output #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -31,15 +31,17 @@ module cj_xbar_output #(
   cj_pkg::flit_t [      NumRows-1:0]               row_head;
   logic          [     SeqWidth-1:0]               next_seq_q;
   logic          [     SeqWidth-1:0]               drain_seq_q;
-  logic          [RowCountWidth-1:0]               grant_count;
+  logic                                            open_q;
+  logic          [      NumRows-1:0]               open_row_q;
+  logic          [RowCountWidth-1:0]               head_count;
   logic                                            pop;
 
-  // Sequence numbers in row order
+  // Packet numbers in row order
   always_comb begin
-    grant_count = '0;
+    head_count = '0;
     for (int r = 0; r < NumRows; r++) begin
-      row_seq[r]  = next_seq_q + SeqWidth'(grant_count);
-      grant_count = grant_count + RowCountWidth'(grant_i[r].valid);
+      row_seq[r] = next_seq_q + SeqWidth'(head_count);
+      head_count = head_count + RowCountWidth'(grant_i[r].valid && grant_i[r].head);
     end
   end
 
@@ -58,15 +60,23 @@ module cj_xbar_output #(
   assign pending_o = |row_pending;
   assign active_o  = |row_active;
 
-  // Sequence counters, on the column's parent clock
+  // Packet numbers and the open packet, on the column's parent clock
   always_ff @(posedge column_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_seq_q  <= '0;
       drain_seq_q <= '0;
+      open_q      <= 1'b0;
+      open_row_q  <= '0;
     end else begin
-      next_seq_q <= next_seq_q + SeqWidth'(grant_count);
-      if (pop) begin
+      if (head_count != '0) begin
+        next_seq_q <= next_seq_q + SeqWidth'(head_count);
+      end
+      if (pop && out_flit_o.head) begin
         drain_seq_q <= drain_seq_q + 1'b1;
+        open_row_q  <= row_match;
+      end
+      if (pop) begin
+        open_q <= !out_flit_o.tail;
       end
     end
   end
@@ -83,6 +93,8 @@ module cj_xbar_output #(
         .grant_seq_i(row_seq[r]),
         .row_flit_i (row_flit_i[r*RowPorts+:RowPorts]),
         .drain_seq_i(drain_seq_q),
+        .open_i     (open_q),
+        .open_here_i(open_row_q[r]),
         .pop_i      (row_pop[r]),
         .free_o     (col_free_o[r]),
         .pending_o  (row_pending[r]),
@@ -102,6 +114,12 @@ module cj_xbar_output #(
   assert property ($onehot0(row_match));
   a_pending_when_valid :
   assert property (out_flit_o.valid |-> pending_o);
+  a_head_only_between_packets :
+  assert property (out_flit_o.valid |-> out_flit_o.head == !open_q);
+  a_open_row_one_hot :
+  assert property (open_q |-> $onehot(open_row_q));
+  a_open_row_held :
+  assert property (out_flit_o.valid && open_q |-> row_match == open_row_q);
 `endif
 
 endmodule

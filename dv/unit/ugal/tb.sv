@@ -23,6 +23,7 @@ module tb;
   logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] credit_used;
   logic [NumPorts-1:0] sleep_req;
   logic [NumPorts-1:0] sleep_ack;
+  link_state_e [NumPorts-1:0] link_state;
   estimate_t estimate;
   ugal_table_t reeval_table;
   logic [GroupWidth-1:0] head_src_group;
@@ -42,6 +43,7 @@ module tb;
       .credit_used_i(credit_used),
       .sleep_req_i  (sleep_req),
       .sleep_ack_i  (sleep_ack),
+      .link_state_i (link_state),
       .estimate_o   (estimate),
       .table_o      (reeval_table)
   );
@@ -96,6 +98,7 @@ module tb;
   bit tight;
   int settle;
   int expected_estimate[History][NumPorts][2];
+  bit port_up[History][NumPorts];
 
   typedef struct {
     longint   due;
@@ -113,6 +116,8 @@ module tb;
   int kept_minimal;
   int no_candidate;
   int tied;
+  int link_down_seen;
+  int down_passed_over;
   int decisions[string];
   int drawn[int];
 
@@ -125,6 +130,7 @@ module tb;
   // Estimate from one cycle's counts and handshake levels
   function automatic int spec_estimate(int port, int msg_class);
     int sum;
+    if (link_state[port] != LinkUp) return 2047;
     sum = 0;
     for (int v = 3 * msg_class; v < 3 * msg_class + 3; v++) sum += int'(credit_used[port][v]);
     return estimate_of(sum, sleep_req[port] || sleep_ack[port], int'(cfg.sleep_penalty));
@@ -162,6 +168,18 @@ module tb;
         end
       endcase
     end
+
+    // Links fall and come back, mostly on the global ports
+    if ($urandom % 8 == 0) begin
+      int port;
+      port = ($urandom % 2 == 0) ? Cfg.deep_first + $urandom % (Cfg.deep_last - Cfg.deep_first + 1)
+          : $urandom % NumPorts;
+      case ($urandom % 4)
+        0: link_state[port] = LinkDown;
+        1: link_state[port] = LinkFlush;
+        default: link_state[port] = LinkUp;
+      endcase
+    end
   endtask
 
   task automatic drive_head();
@@ -177,14 +195,28 @@ module tb;
     int best;
     int best_estimate;
     int ties;
+    int best_any;
+    int best_any_sum;
     bit expect_divert;
     best = -1;
     best_estimate = 0;
+    best_any = -1;
+    best_any_sum = 0;
     ties = 0;
     for (int p = 0; p < NumPorts; p++) begin
       int e;
+      int sum;
       if (cfg.port[p].role != RoleGlobal) continue;
       if (far_group(p) == int'(head_src_group) || far_group(p) == int'(head_dst_group)) continue;
+
+      // A port whose link is not up is no candidate, even where its counts would win
+      sum = 0;
+      for (int v = 3 * head_class; v < 3 * head_class + 3; v++) sum += int'(credit_used[p][v]);
+      if (best_any < 0 || sum < best_any_sum) begin
+        best_any = p;
+        best_any_sum = sum;
+      end
+      if (!port_up[history_index][p]) continue;
       e = expected_estimate[history_index][p][head_class];
       if (best >= 0 && e == best_estimate) ties++;
       if (best < 0 || e < best_estimate) begin
@@ -199,6 +231,7 @@ module tb;
     else if (expect_divert) diverted++;
     else kept_minimal++;
     if (ties > 0) tied++;
+    if (best_any >= 0 && !port_up[history_index][best_any]) down_passed_over++;
     if (divert != expect_divert) begin
       error($sformatf("re-evaluation of src %0d dst %0d class %0d port %0d: divert %0d, expected %0d (candidate %0d)",
                       head_src_group, head_dst_group, head_class, head_port, divert, expect_divert, best));
@@ -306,6 +339,9 @@ module tb;
     credit_used = '0;
     sleep_req = '0;
     sleep_ack = '0;
+    link_state = {NumPorts{LinkUp}};
+    link_down_seen = 0;
+    down_passed_over = 0;
     route_valid_in = '0;
     route_dst = '0;
     route_estimate = '0;
@@ -341,6 +377,10 @@ module tb;
         drive_routes(histogram_phase, histogram_dst);
         for (int p = 0; p < NumPorts; p++)
           for (int c = 0; c < 2; c++) expected_estimate[int'(cycle % History)][p][c] = spec_estimate(p, c);
+        for (int p = 0; p < NumPorts; p++) begin
+          port_up[int'(cycle % History)][p] = link_state[p] == LinkUp;
+          if (link_state[p] != LinkUp && cfg.port[p].role == RoleGlobal) link_down_seen++;
+        end
         #1;
 
         // Estimates lag two cycles, and the table needs those cycles after a configuration change
@@ -396,9 +436,13 @@ module tb;
              penalised);
     $display("re-evaluations: %0d diverted, %0d kept minimal, %0d without a candidate, %0d with tied estimates",
              diverted, kept_minimal, no_candidate, tied);
+    $display("%0d global port cycles with the link not up, %0d re-evaluations passing over a port not up",
+             link_down_seen, down_passed_over);
     if (estimates_checked == 0 || saturated == 0 || penalised == 0) error("estimate cases not reached");
+    if (link_down_seen == 0) error("no global link went down");
     if (num_groups >= 3) begin
       if (diverted == 0 || kept_minimal == 0) error("re-evaluation outcomes not reached");
+      if (down_passed_over == 0) error("no re-evaluation passed over a port whose link was not up");
       if (decisions.num() < 3) error("too few source decision outcomes reached");
     end
     if (errors > 0) $fatal(1, "%0d errors", errors);
