@@ -440,16 +440,27 @@ Network interface
 
 The interface makes the source route and UGAL decision for every packet it injects in cj_ep_route, which
 runs cj_route_compute with ``here_i`` = 1 and reads the registered congestion broadcast (see `Source
-decision`_). Requests are injected on VC 0 and responses on VC 3,
-interleaved flit by flit, each flit checking its own VC's credit. Staging is separate per class, so a request
-stalled for credits never holds a response back. On ejection, flits are reassembled per VC, because VCs
-interleave on the terminal link. Whole request packets go to the target side and response flits to the
-reorder buffer.
+decision`_). Requests are injected on VC 0 and responses on VC 3. Each class has its own staging FIFO of
+six flits behind the two-cycle route pipeline, and a packet leaves only when its tail is in staging and the
+credit manager says a 3-flit packet fits on its VC (a registered ready bit, so 1- and 2-flit packets are
+judged a little conservatively). The head draws the credits of the whole packet, and the remaining flits
+follow on the next cycles with nothing in between. The classes take turns packet by packet, so a request
+waiting for credits never holds a response back. Six flits of staging keep the link busy with back-to-back
+3-flit packets, because a packet waits in staging until its tail arrives.
+
+On ejection the router's terminal credit manager models the 50-flit buffer exactly: 3 flits reserved per VC
+and a pool of 16 per class, which is at least one terminal credit loop, so requests waiting for the target
+side never slow a response. Each class has 25 slots (9 reserved and 16 pool). Packets arrive whole and one at
+a time, so one set of assembly registers collects the open packet. Whole request packets go to the target
+side and response flits to the reorder buffer. A packet cut by a link going down upstream arrives completed
+by poisoned zero-data filler flits. Its slots and credits are returned as usual, nothing is handed on, and
+the endpoint pulses ``cut_event_o``. A cut response never reaches the tracking table, so its entry stays
+waiting and times out.
 
 cj_ep_netif itself holds little more than the wait clock for request ages. The injection side (staging,
-route decision, class interleave and the credit manager toward the router) is cj_ep_inject, and the ejection
-side (slot memories, reassembly, the queues toward the target and the reorder buffer, and credit return) is
-cj_ep_eject.
+route decision, packet selection and the credit manager toward the router) is cj_ep_inject, and the
+ejection side (slot memories, assembly, the queues toward the target and the reorder buffer, and credit
+return) is cj_ep_eject.
 
 Clock gating
 ~~~~~~~~~~~~
@@ -531,11 +542,11 @@ Queue                           Counted in                  A stale head
 ==============================  ==========================  ================================================
 router input VC                 cj_input_port, per VC       gets age 65,535 as it is read after its grant
 endpoint injection staging      cj_ep_inject                gets age 65,535 as it is sent
-endpoint reassembly             cj_ep_eject, a flag per VC  keeps the mark in the ejection queue
+endpoint assembly               cj_ep_eject, one flag       keeps the mark in the ejection queue
 endpoint queue to the target    cj_ep_eject                 gets age 65,535 at the target handshake
 ==============================  ==========================  ================================================
 
-Reassembly holds at most one packet per VC, so a flag per VC does the job there. It is set when the epoch
+Assembly holds at most one packet, so a single flag does the job there. It is set when the epoch
 advances onto the parity of the stamp of a head whose tail has not arrived. A stale head's time in the
 later queues no longer matters, and for the others the queue to the target stamps by tail arrival for its
 counts and keeps the head's own stamp for the charge.

@@ -113,9 +113,15 @@ that returns responses in random order, late, with wrong incarnation or generati
 reference model decides every response.
 
 endpoint_level joins three cj_endpoint instances through a network model that plays the router, with AXI
-master and memory models and a reference model that decides every response. Its scenarios cover random
-bursts of every type, the cross-write storm, interleaved-VC ejection, a table full with one ID, timeouts,
-stale incarnations, decode errors and resets under traffic. Two random runs have the memories interleave the
+master and memory models and a reference model that decides every response. The network model checks on
+every injection link that packets are whole, that their flits come on consecutive cycles and that the head
+has credits for the whole packet under the 3-per-VC rule. Toward each endpoint it sends whole packets under
+the terminal rule (3 flits per VC and 16 per class). Its scenarios cover random bursts of every type, the
+cross-write storm (which must see responses sent while requests are at their class cap), the request class
+at a cap of 6 at injection with responses still injected (classcap), packets of two initiators alternating
+between VCs, a table full with one ID, timeouts, packets cut with poisoned fillers (each counted once on
+``cut_event_o`` and timed out at its initiator), stale incarnations, decode errors and resets under
+traffic. Two random runs have the memories interleave the
 read data of many IDs (16 with whole-line writes, and 32 with bursts of up to 64 beats and slow credits) at
 memory latencies of up to 120 and 300 cycles. The decode-error run must see AW and AR waiting together with
 decode errors, and counts each of them. endpoint_power shares its
@@ -126,8 +132,9 @@ answers out of order with random backpressure and error codes. With ``+mem_inter
 also interleaves the read data of up to eight IDs beat by beat. With ``+park`` a later phase fills the whole
 target table with reads whose first beats are parked while VC 3 credits are held back, then sends the last
 beats in random order before the credits return. It checks lifetime drops, the same-line write
-hold at the memory port, per-VC ejection reassembly, flit-by-flit injection across classes, and route drops
-of a request and a response in the same cycle, each counted.
+hold at the memory port, whole-packet injection with credits drawn at the head, responses passing
+requests that wait between packets for VC 0 credits, cut packets with poisoned body and tail flits (each
+reported once), and route drops of a request and a response in the same cycle, each counted.
 
 netif_age holds request heads in each queue of the network interface for up to 300,000 cycles: in
 injection staging behind withheld credits, in the queue to the target while the target is kept from taking

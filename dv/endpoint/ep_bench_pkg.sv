@@ -12,8 +12,9 @@ package ep_bench_pkg;
   localparam int EventLifetimeDrop = 4;
   localparam int EventRouteDrop = 5;
   localparam int EventResponseRouteDrop = 6;
-  localparam int NumEvents = 6;
-  localparam int NumEventPins = 7;
+  localparam int EventCut = 7;
+  localparam int NumEvents = 8;
+  localparam int NumEventPins = 8;
 
   // Node of the three endpoints: every port in use and the reset values of the registers
   function automatic router_cfg_t bench_cfg();
@@ -39,10 +40,10 @@ package ep_bench_pkg;
       value.owner[j].router = RouterWidth'(j % RouterCount);
       value.owner[j].port   = PortWidth'(23 + (j / RouterCount) % 8);
     end
-    value.class_cap_local[0] = CountWidth'(43);
-    value.class_cap_local[1] = CountWidth'(43);
-    value.class_cap_global[0] = CountWidth'(379);
-    value.class_cap_global[1] = CountWidth'(379);
+    value.class_cap_local[0] = CountWidth'(34);
+    value.class_cap_local[1] = CountWidth'(34);
+    value.class_cap_global[0] = CountWidth'(370);
+    value.class_cap_global[1] = CountWidth'(370);
     value.mode[0] = ModeMinimal;
     value.mode[1] = ModeMinimal;
     value.sleep_penalty = CountWidth'(32);
@@ -92,7 +93,8 @@ package ep_bench_pkg;
 
     function void count_events(logic [NumEventPins-1:0] events[NumEndpoints]);
       for (int e = 0; e < NumEndpoints; e++) begin
-        for (int k = 0; k < NumEvents; k++) if (events[e][k] === 1'b1) event_count[e][k]++;
+        for (int k = 0; k < NumEvents; k++)
+        if (k != EventResponseRouteDrop && events[e][k] === 1'b1) event_count[e][k]++;
         if (events[e][EventResponseRouteDrop] === 1'b1) event_count[e][EventRouteDrop]++;
       end
     endfunction
@@ -142,6 +144,9 @@ package ep_bench_pkg;
             fail($sformatf("endpoint %0d: %0d late events, expected %0d to %0d", e,
                            event_count[e][EventLate], net.late_must[e],
                            net.late_must[e] + net.late_may[e]));
+          if (event_count[e][EventCut] != net.cut_sent[e])
+            fail($sformatf("endpoint %0d: %0d cut events for %0d cut packets", e, event_count[e][EventCut],
+                           net.cut_sent[e]));
           if (event_count[e][EventTimeout] < net.timeout_must[e]
               || (timeouts_off && event_count[e][EventTimeout] != 0))
             fail($sformatf("endpoint %0d: %0d timeout events, at least %0d expected", e,

@@ -28,6 +28,7 @@ package ep_bfm_pkg;
     longint ready_time;
     longint next_flit_time;
     int sent;
+    int cut_at;
     bit forged;
     bit credits_returned;
     ep_line line;
@@ -74,12 +75,12 @@ package ep_bfm_pkg;
     longint now;
 
     int in_used[NumEndpoints][NumVcs];
-    ep_packet assembly[NumEndpoints][NumVcs];
+    ep_packet assembly[NumEndpoints];
     int credit_vc[NumEndpoints][$];
     longint credit_time[NumEndpoints][$];
     int out_used[NumEndpoints][NumVcs];
     ep_packet waiting[NumEndpoints][$];
-    ep_packet active[NumEndpoints][NumVcs];
+    ep_packet sending[NumEndpoints];
     int last_vc[NumEndpoints];
     ep_packet held[$];
     ep_packet stale[$];
@@ -96,7 +97,8 @@ package ep_bfm_pkg;
     int send_percent;
     int body_gap_max;
     bit vc_mix;
-    bit interleave;
+    bit rotate_vcs;
+    int cut_percent;
     bit hold_for[NumEndpoints];
     int late_margin;
 
@@ -112,6 +114,9 @@ package ep_bfm_pkg;
     int late_count;
     int flits_in;
     int flits_out;
+    int cut_sent[NumEndpoints];
+    int responses_at_cap_in;
+    int responses_at_cap_out;
 
     // Driven toward the endpoints
     flit_t rx_flit[NumEndpoints];
@@ -123,7 +128,10 @@ package ep_bfm_pkg;
       send_percent = 100;
       body_gap_max = 0;
       vc_mix = 0;
-      interleave = 0;
+      rotate_vcs = 0;
+      cut_percent = 0;
+      responses_at_cap_in = 0;
+      responses_at_cap_out = 0;
       late_margin = 300;
       reset();
       forged_count = 0;
@@ -136,6 +144,7 @@ package ep_bfm_pkg;
         late_must[e] = 0;
         late_may[e] = 0;
         timeout_must[e] = 0;
+        cut_sent[e] = 0;
       end
     endfunction
 
@@ -145,10 +154,10 @@ package ep_bfm_pkg;
         for (int v = 0; v < NumVcs; v++) begin
           in_used[e][v]  = 0;
           out_used[e][v] = 0;
-          assembly[e][v] = null;
-          if (active[e][v] != null && !active[e][v].is_request()) stale.push_back(active[e][v]);
-          active[e][v] = null;
         end
+        assembly[e] = null;
+        if (sending[e] != null && !sending[e].is_request() && !sending[e].forged) stale.push_back(sending[e]);
+        sending[e] = null;
         foreach (waiting[e][i])
         if (!waiting[e][i].is_request() && !waiting[e][i].forged) stale.push_back(waiting[e][i]);
         waiting[e].delete();
@@ -176,7 +185,7 @@ package ep_bfm_pkg;
     function bit quiet();
       for (int e = 0; e < NumEndpoints; e++) begin
         if (waiting[e].size() != 0 || credit_vc[e].size() != 0) return 0;
-        for (int v = 0; v < NumVcs; v++) if (active[e][v] != null || assembly[e][v] != null) return 0;
+        if (sending[e] != null || assembly[e] != null) return 0;
       end
       return held.size() == 0;
     endfunction
@@ -187,19 +196,22 @@ package ep_bfm_pkg;
       return 1;
     endfunction
 
-    // Reserved-plus-pool rule of a receiver with B slots and class caps
-    static function bit may_send(int used[NumVcs], int vc, int depth, int cap_request, int cap_response);
-      int pool, pool_class;
-      if (used[vc] == 0) return 1;
+    // Receiver of B slots with one largest packet reserved per VC and a pool capped per class.
+    // The head of an L-flit packet may go when, with L more flits counted on its VC, neither the
+    // pool nor its class share is overdrawn.
+    static function bit may_send(int used[NumVcs], int vc, int length, int depth, int cap_request,
+                                 int cap_response);
+      int pool, pool_class, count;
       pool = 0;
       pool_class = 0;
       for (int v = 0; v < NumVcs; v++) begin
-        if (used[v] > 1) begin
-          pool += used[v] - 1;
-          if ((v >= 3) == (vc >= 3)) pool_class += used[v] - 1;
+        count = used[v] + ((v == vc) ? length : 0);
+        if (count > MaxPacketFlits) begin
+          pool += count - MaxPacketFlits;
+          if ((v >= 3) == (vc >= 3)) pool_class += count - MaxPacketFlits;
         end
       end
-      return pool < depth - NumVcs && pool_class < ((vc >= 3) ? cap_response : cap_request);
+      return pool <= depth - NumVcs * MaxPacketFlits && pool_class <= ((vc >= 3) ? cap_response : cap_request);
     endfunction
 
     function void return_credits(ep_packet packet, int count);
@@ -216,47 +228,59 @@ package ep_bfm_pkg;
       end
     endfunction
 
-    // Injection side of endpoint e
+    // Injection side of endpoint e: whole packets, flits on consecutive cycles, and the credits of
+    // the whole packet available at its head
     function void receive(int e, flit_t flit);
       ep_packet packet;
+      head_t head;
       int vc;
-      if (!flit.valid) return;
+      if (!flit.valid) begin
+        if (assembly[e] != null) fail($sformatf("endpoint %0d: idle cycle inside a packet", e));
+        return;
+      end
       flits_in++;
       vc = int'(flit.vc);
       if (vc >= NumVcs) begin
         fail($sformatf("endpoint %0d injected on VC %0d", e, vc));
         return;
       end
-      if (!may_send(in_used[e], vc, InjectDepth, int'(cfg.class_cap_local[0]), int'(cfg.class_cap_local[1])))
-        fail($sformatf(
-             "endpoint %0d broke the credit rule on VC %0d (used %p, caps %0d/%0d)",
-             e,
-             vc,
-             in_used[e],
-             cfg.class_cap_local[0],
-             cfg.class_cap_local[1]
-             ));
-      else pass_check();
-      in_used[e][vc]++;
       if (flit.poison) fail($sformatf("endpoint %0d injected a poisoned flit", e));
 
-      packet = assembly[e][vc];
+      packet = assembly[e];
       if (flit.head) begin
-        if (packet != null) fail($sformatf("endpoint %0d VC %0d: head inside a packet", e, vc));
+        head = head_t'(flit.data);
+        if (packet != null) fail($sformatf("endpoint %0d: head on VC %0d inside a packet", e, vc));
+        if (!may_send(in_used[e], vc, int'(head.length), InjectDepth, int'(cfg.class_cap_local[0]),
+                      int'(cfg.class_cap_local[1])))
+          fail($sformatf(
+               "endpoint %0d broke the credit rule with a %0d-flit packet on VC %0d (used %p, caps %0d/%0d)",
+               e,
+               head.length,
+               vc,
+               in_used[e],
+               cfg.class_cap_local[0],
+               cfg.class_cap_local[1]
+               ));
+        else pass_check();
+        // Responses that go while a request packet could not
+        if (head.kind[1] && !may_send(in_used[e], 0, 3, InjectDepth, int'(cfg.class_cap_local[0]),
+                                      int'(cfg.class_cap_local[1])))
+          responses_at_cap_in++;
+        in_used[e][vc] += int'(head.length);
         packet = new();
-        packet.head = head_t'(flit.data);
+        packet.head = head;
         packet.source = e;
         packet.in_vc = vc;
-        assembly[e][vc] = packet;
+        assembly[e] = packet;
       end else if (packet == null) begin
         fail($sformatf("endpoint %0d VC %0d: body flit without a head", e, vc));
-        credit_vc[e].push_back(vc);
-        credit_time[e].push_back(now);
         return;
+      end else begin
+        if (vc != packet.in_vc) fail($sformatf("endpoint %0d: body flit on VC %0d, packet on VC %0d", e, vc, packet.in_vc));
       end
       packet.flits.push_back(flit);
       if (flit.tail) begin
-        assembly[e][vc]  = null;
+        assembly[e] = null;
         packet.tail_time = now;
         finish_packet(e, packet);
       end else if (packet.flits.size() >= 3) begin
@@ -567,47 +591,58 @@ package ep_bfm_pkg;
       end
     endfunction
 
+    // Output toward ejection buffer e. A packet draws the credits of all its flits at its head under
+    // the terminal rule, and no other flit goes between its head and its tail.
     function void transmit(int e);
-      int candidates[$];
-      int vc;
       ep_packet packet;
       flit_t flit;
       rx_flit[e] = '0;
 
-      // Output VC allocation, any ready packet may go first
-      for (int v = 0; v < NumVcs; v++) begin
-        int ready[$];
-        if (active[e][v] != null) continue;
-        foreach (waiting[e][i]) if (waiting[e][i].out_vc == v && waiting[e][i].ready_time <= now) ready.push_back(i);
-        if (ready.size() != 0) begin
-          int chosen;
-          chosen = ready[pick(0, ready.size()-1)];
-          active[e][v] = waiting[e][chosen];
-          active[e][v].next_flit_time = now;
-          waiting[e].delete(chosen);
+      // Next packet, any ready one whose VC has room for it
+      if (sending[e] == null) begin
+        int candidates[$];
+        int chosen;
+        if (!chance(send_percent)) return;
+        foreach (waiting[e][i])
+        if (waiting[e][i].ready_time <= now && may_send(
+                out_used[e], waiting[e][i].out_vc, waiting[e][i].flits.size(), EjectDepth, EjectCap, EjectCap
+            ))
+          candidates.push_back(i);
+        if (candidates.size() == 0) return;
+        chosen = candidates[pick(0, candidates.size()-1)];
+        if (rotate_vcs) begin
+          int best;
+          best = -1;
+          foreach (candidates[i]) begin
+            int distance;
+            distance = (waiting[e][candidates[i]].out_vc - last_vc[e] + NumVcs - 1) % NumVcs;
+            if (best < 0 || distance < best) begin
+              best   = distance;
+              chosen = candidates[i];
+            end
+          end
         end
+        packet = waiting[e][chosen];
+        waiting[e].delete(chosen);
+        if (!packet.is_request() && may_send(out_used[e], 0, 3, EjectDepth, EjectCap, EjectCap) == 0)
+          responses_at_cap_out++;
+        out_used[e][packet.out_vc] += packet.flits.size();
+        last_vc[e] = packet.out_vc;
+        packet.next_flit_time = now;
+        packet.cut_at = 0;
+        if (!packet.forged && packet.line != null && packet.flits.size() > 1 && chance(cut_percent))
+          packet.cut_at = pick(1, packet.flits.size() - 1);
+        sending[e] = packet;
       end
-      if (!chance(send_percent)) return;
 
-      for (int v = 0; v < NumVcs; v++)
-      if (active[e][v] != null && active[e][v].next_flit_time <= now && may_send(
-              out_used[e], v, EjectDepth, EjectCap, EjectCap
-          ))
-        candidates.push_back(v);
-      if (candidates.size() == 0) return;
-      if (interleave) begin
-        vc = candidates[0];
-        foreach (candidates[i])
-        if (candidates[i] > last_vc[e]) begin
-          vc = candidates[i];
-          break;
-        end
-      end else vc = candidates[pick(0, candidates.size()-1)];
-      last_vc[e] = vc;
-
-      packet = active[e][vc];
+      packet = sending[e];
+      if (packet.next_flit_time > now || (packet.sent != 0 && !chance(send_percent))) return;
       flit = packet.flits[packet.sent];
-      flit.vc = VcWidth'(vc);
+      flit.vc = VcWidth'(packet.out_vc);
+      if (packet.cut_at != 0 && packet.sent >= packet.cut_at) begin
+        flit.poison = 1;
+        flit.data = '0;
+      end
       if (flit.head) begin
         head_t  head;
         longint age;
@@ -615,7 +650,19 @@ package ep_bfm_pkg;
         age = longint'(head.age) + (now - packet.tail_time);
         head.age = (age > 65535 || packet.forged) ? (packet.forged ? head.age : 16'hFFFF) : AgeWidth'(age);
         flit.data = FlitWidth'(head);
-        if (packet.line != null && !packet.is_request()) begin
+        if (packet.cut_at != 0) begin
+          // A cut packet never arrives, so its initiator must time the line out
+          ep_line line;
+          longint key;
+          line = packet.line;
+          line.dropped = 1;
+          cut_sent[e]++;
+          timeout_must[packet.is_request() ? packet.source : e]++;
+          if (packet.is_request()) begin
+            key = (longint'(packet.source) << 32) | longint'(packet.head.tag);
+            if (inflight.exists(key)) inflight.delete(key);
+          end
+        end else if (packet.line != null && !packet.is_request()) begin
           ep_line line;
           line = packet.line;
           line.delivered = 1;
@@ -632,13 +679,12 @@ package ep_bfm_pkg;
       end
       rx_flit[e] = flit;
       flits_out++;
-      out_used[e][vc]++;
       if (!packet.forged && !packet.credits_returned) return_credits(packet, 1);
       packet.sent++;
       packet.next_flit_time = now + 1 + pick(0, body_gap_max);
       if (flit.tail) begin
-        active[e][vc] = null;
-        if (packet.is_request() && packet.line != null) begin
+        sending[e] = null;
+        if (packet.is_request() && packet.line != null && packet.cut_at == 0) begin
           ep_netreq request;
           longint   key;
           key = (longint'(packet.source) << 32) | longint'(packet.head.tag);

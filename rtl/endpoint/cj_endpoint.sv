@@ -25,7 +25,8 @@ module cj_endpoint #(
     output logic                drained_o,
     output logic                event_rsp_route_drop_o,
     input  cj_pkg::estimate_t   estimate_i,
-    output logic                event_nonminimal_o
+    output logic                event_nonminimal_o,
+    output logic                cut_event_o
 );
 
   import cj_pkg::*;
@@ -55,6 +56,7 @@ module cj_endpoint #(
   logic  route_drop_event;
   logic  rsp_route_drop_event;
   logic  nonminimal_event;
+  logic  cut_event;
 
   // Initiator side
   cj_ep_initiator #(
@@ -122,6 +124,7 @@ module cj_endpoint #(
       .rx_flit_i         (rx_flit_i),
       .rx_credit_o       (rx_credit_o),
       .route_drop_o      (route_drop_event),
+      .cut_o             (cut_event),
       .idle_o            (netif_idle),
       .rsp_route_drop_o  (rsp_route_drop_event),
       .estimate_i        (estimate_i),
@@ -134,12 +137,13 @@ module cj_endpoint #(
   // We register every event here because the decode and tracking-table paths behind DECERR,
   // TIMEOUT and LATE leave no room for the counter enables in cj_regs_counters. The counters
   // then count one cycle late. The flops load only on a change so the idle endpoint stays quiet.
-  localparam int unsigned NumEvents = 8;
+  localparam int unsigned NumEvents = 9;
 
   logic [NumEvents-1:0] events;
   logic [NumEvents-1:0] events_q;
 
   assign events = {
+    cut_event,
     nonminimal_event,
     rsp_route_drop_event,
     route_drop_event,
@@ -166,6 +170,7 @@ module cj_endpoint #(
   assign event_route_drop_o     = events_q[5];
   assign event_rsp_route_drop_o = events_q[6];
   assign event_nonminimal_o     = events_q[7];
+  assign cut_event_o            = events_q[8];
 
   // Section clock gates
   // As in the initiator, each enable is the section's work plus the valids that start new work.

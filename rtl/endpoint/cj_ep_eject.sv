@@ -1,7 +1,8 @@
 // Ejection side of the endpoint network interface. Received flits are written into a slot memory
-// of their class and reassembled per VC, because VCs interleave on the terminal link. Only a packet
-// whose tail has arrived is handed on, whole, to the target side (requests) or the reorder buffer
-// (responses), and every flit read out returns its credit to the router, one per cycle.
+// of their class, and a packet is handed on only once its tail has arrived, whole, to the target
+// side (requests) or the reorder buffer (responses). Every flit read out returns its credit to the
+// router, one per cycle. A packet cut by a link going down ends in poisoned filler flits, and we
+// drop it here and report it on cut_o.
 module cj_ep_eject #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg
 ) (
@@ -15,6 +16,7 @@ module cj_ep_eject #(
     input  logic                                     eject_req_ready_i,
     output cj_pkg::flit_t                            eject_rsp_flit_o,
     input  logic                                     eject_rsp_ready_i,
+    output logic                                     cut_o,
     output logic                                     request_waiting_o,
     output logic                                     idle_o
 );
@@ -23,8 +25,8 @@ module cj_ep_eject #(
 
   localparam int unsigned NumVcs = Cfg.num_vcs;
   localparam int unsigned NumClasses = 2;
-  localparam int unsigned Reserved = NumVcs / NumClasses;
-  localparam int unsigned Pool = (Cfg.eject_depth - NumVcs) / NumClasses;
+  localparam int unsigned Reserved = VcsPerClass * MaxPacketFlits;
+  localparam int unsigned Pool = (Cfg.eject_depth - NumVcs * MaxPacketFlits) / NumClasses;
   localparam int unsigned Slots = Reserved + Pool;
   localparam int unsigned BankDepth = (Slots + 1) / 2;
   localparam int unsigned SlotWidth = $clog2(2 * BankDepth);
@@ -101,61 +103,66 @@ module cj_ep_eject #(
     end
   end
 
-  // Per-VC reassembly
-  logic [   NumVcs-1:0][           1:0]                asm_count_q;
-  logic [   NumVcs-1:0][           2:0][SlotWidth-1:0] asm_slot_q;
-  logic [   NumVcs-1:0][StampWidth-1:0]                asm_stamp_q;
-  logic [SlotWidth-1:0]                                rx_slot;
+  // Reassembly of the open packet. Packets never interleave on the link, so one set of registers
+  // serves every VC.
+  logic [           1:0]                asm_count_q;
+  logic [   VcWidth-1:0]                asm_vc_q;
+  logic [           2:0][SlotWidth-1:0] asm_slot_q;
+  logic [StampWidth-1:0]                asm_stamp_q;
+  logic                                 asm_poison_q;
+  logic [ SlotWidth-1:0]                rx_slot;
 
   assign rx_slot = slot_alloc[rx_class];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      asm_count_q <= '0;
+      asm_count_q  <= '0;
+      asm_poison_q <= 1'b0;
     end else if (rx_valid_q) begin
-      asm_count_q[rx_flit_q.vc] <= rx_flit_q.tail ? 2'd0 : asm_count_q[rx_flit_q.vc] + 2'd1;
+      asm_count_q  <= rx_flit_q.tail ? 2'd0 : asm_count_q + 2'd1;
+      asm_poison_q <= !rx_flit_q.tail && (asm_poison_q || rx_flit_q.poison);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rx_valid_q && !rx_flit_q.tail) begin
-      asm_slot_q[rx_flit_q.vc][asm_count_q[rx_flit_q.vc]] <= rx_slot;
+      asm_slot_q[asm_count_q] <= rx_slot;
     end
     if (rx_valid_q && rx_flit_q.head && !rx_flit_q.tail) begin
-      asm_stamp_q[rx_flit_q.vc] <= wait_clock_i;
+      asm_stamp_q <= wait_clock_i;
+      asm_vc_q    <= rx_flit_q.vc;
     end
   end
 
   // A head whose tail is late goes stale when the epoch comes round to the parity of its stamp
-  logic [NumVcs-1:0] asm_stale_q;
+  logic asm_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      asm_stale_q <= '0;
-    end else begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (rx_valid_q && rx_flit_q.head && rx_flit_q.vc == VcWidth'(v)) begin
-          asm_stale_q[v] <= 1'b0;
-        end else if (epoch_advance_i && asm_count_q[v] != '0
-            && asm_stamp_q[v][AgeWidth] != wait_clock_i[AgeWidth]) begin
-          asm_stale_q[v] <= 1'b1;
-        end
-      end
+      asm_stale_q <= 1'b0;
+    end else if (rx_valid_q && rx_flit_q.head) begin
+      asm_stale_q <= 1'b0;
+    end else if (epoch_advance_i && asm_count_q != '0
+        && asm_stamp_q[AgeWidth] != wait_clock_i[AgeWidth]) begin
+      asm_stale_q <= 1'b1;
     end
   end
 
   always_comb begin
     desc_new = '0;
     desc_new.vc = rx_flit_q.vc;
-    desc_new.length = asm_count_q[rx_flit_q.vc] + 2'd1;
-    desc_new.poison = rx_flit_q.poison;
-    desc_new.stale = !rx_flit_q.head && asm_stale_q[rx_flit_q.vc];
-    desc_new.stamp = rx_flit_q.head ? wait_clock_i : asm_stamp_q[rx_flit_q.vc];
-    desc_new.slot = asm_slot_q[rx_flit_q.vc];
-    desc_new.slot[asm_count_q[rx_flit_q.vc]] = rx_slot;
+    desc_new.length = asm_count_q + 2'd1;
+    desc_new.poison = asm_poison_q || rx_flit_q.poison;
+    desc_new.stale = !rx_flit_q.head && asm_stale_q;
+    desc_new.stamp = rx_flit_q.head ? wait_clock_i : asm_stamp_q;
+    desc_new.slot = asm_slot_q;
+    desc_new.slot[asm_count_q] = rx_slot;
     desc_push = '0;
     desc_push[rx_class] = rx_valid_q && rx_flit_q.tail;
   end
+
+  // Cut packets of both classes, one tail a cycle at most
+  assign cut_o = rx_valid_q && rx_flit_q.tail && desc_new.poison;
 
   // Request packets from their tail to the target handshake, by stamp epoch of the tail. Poisoned
   // packets never reach the target, so they are not counted.
@@ -402,16 +409,8 @@ module cj_ep_eject #(
   assign rx_credit_o = rx_credit_q;
 
   // Status
-  logic [NumVcs-1:0] assembling;
-
-  always_comb begin
-    for (int v = 0; v < NumVcs; v++) begin
-      assembling[v] = asm_count_q[v] != '0;
-    end
-  end
-
   assign request_waiting_o = !class_idle[0];
-  assign idle_o = !rx_valid_q && &class_idle && pending_any == '0 && assembling == '0
+  assign idle_o = !rx_valid_q && &class_idle && pending_any == '0 && asm_count_q == '0
       && !rx_credit_q.valid;
 
 `ifndef SYNTHESIS
@@ -419,22 +418,34 @@ module cj_ep_eject #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Ejection order per VC
+  // Whole packets, one at a time on the link
   a_rx_head_starts_packet :
-  assert property (rx_valid_q |-> rx_flit_q.head == (asm_count_q[rx_flit_q.vc] == 2'd0));
+  assert property (rx_valid_q |-> rx_flit_q.head == (asm_count_q == 2'd0));
   a_rx_packet_length :
-  assert property (rx_valid_q && !rx_flit_q.tail |-> asm_count_q[rx_flit_q.vc] < 2'd2);
+  assert property (rx_valid_q && !rx_flit_q.tail |-> asm_count_q < 2'd2);
+  a_rx_packet_one_vc :
+  assert property (rx_valid_q && !rx_flit_q.head |-> rx_flit_q.vc == asm_vc_q);
 
-  // Ejection buffer credit rule: one reserved flit per VC and a pool per class
-  logic [NumVcs-1:0][PendingWidth-1:0] held_q;
+  // Ejection buffer rule as the router's terminal credit manager applies it: a head counts its
+  // whole packet on its VC, every VC owns one packet of the largest size, and the rest of each
+  // class comes from that class's pool
+  logic  [NumVcs-1:0][PendingWidth-1:0] held_q;
+  logic  [NumVcs-1:0][PendingWidth-1:0] held_next;
+  /* verilator lint_off UNUSEDSIGNAL */  // the arrival rule reads the length only
+  head_t                                rx_head_in;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [NumVcs-1:0] arrive;
-  logic [NumVcs-1:0] leave;
+  assign rx_head_in = head_t'(rx_flit_i.data);
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      arrive[v] = rx_flit_i.valid && rx_flit_i.vc == VcWidth'(v);
-      leave[v]  = rx_credit_q.valid && rx_credit_q.vc == VcWidth'(v);
+      held_next[v] = held_q[v];
+      if (rx_flit_i.valid && rx_flit_i.head && rx_flit_i.vc == VcWidth'(v)) begin
+        held_next[v] = held_next[v] + PendingWidth'(rx_head_in.length);
+      end
+      if (rx_credit_q.valid && rx_credit_q.vc == VcWidth'(v)) begin
+        held_next[v] = held_next[v] - 1'b1;
+      end
     end
   end
 
@@ -442,9 +453,7 @@ module cj_ep_eject #(
     if (!rst_ni) begin
       held_q <= '0;
     end else begin
-      for (int v = 0; v < NumVcs; v++) begin
-        held_q[v] <= held_q[v] + PendingWidth'(arrive[v]) - PendingWidth'(leave[v]);
-      end
+      held_q <= held_next;
     end
   end
 
@@ -452,9 +461,9 @@ module cj_ep_eject #(
     int unsigned pool_used;
     always_comb begin
       pool_used = 0;
-      for (int v = c * Reserved; v < (c + 1) * Reserved; v++) begin
-        if (held_q[v] > 1) begin
-          pool_used += 32'(held_q[v]) - 1;
+      for (int v = c * VcsPerClass; v < (c + 1) * VcsPerClass; v++) begin
+        if (32'(held_next[v]) > MaxPacketFlits) begin
+          pool_used += 32'(held_next[v]) - MaxPacketFlits;
         end
       end
     end

@@ -1,8 +1,9 @@
 // Injection side of the endpoint network interface. Requests and responses are staged per class
-// after the source route decision and go to the router's terminal input flit by flit, each flit
-// checking the credit of its own VC, so a request stalled for credits never holds a response back.
-// Heads leave with lookahead and route state filled and stamp cleared, and a request head is
-// charged the cycles it waited here.
+// after the source route decision, and a packet goes to the router's terminal input only once it is
+// whole in staging and its VC has credits for all of its flits. Its flits then leave on consecutive
+// cycles, and the classes take turns packet by packet, so a request waiting for credits never holds a
+// response back. Heads leave with lookahead and route state filled and stamp cleared, and a request
+// head is charged the cycles it waited here.
 module cj_ep_inject #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter int unsigned TermIndex = 0
@@ -30,7 +31,8 @@ module cj_ep_inject #(
 
   localparam int unsigned NumVcs = Cfg.num_vcs;
   localparam int unsigned NumClasses = 2;
-  localparam int unsigned StageDepth = 4;
+  localparam int unsigned StageDepth = 2 * MaxPacketFlits;
+  localparam int unsigned PacketCountWidth = $clog2(StageDepth + 1);
   localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
 
   typedef struct packed {
@@ -62,21 +64,25 @@ module cj_ep_inject #(
       .drop_o    (route_drops)
   );
 
-  logic    [NumClasses-1:0]                      stage_valid;
-  staged_t [NumClasses-1:0]                      stage_front;
-  logic    [NumClasses-1:0]                      stage_pop;
-  logic    [NumClasses-1:0][StageCountWidth-1:0] stage_count;
-  logic    [NumClasses-1:0]                      send_ok;
-  logic    [NumClasses-1:0]                      class_drop;
-  logic    [    NumVcs-1:0]                      can_send;
-  logic    [    NumVcs-1:0]                      draw;
-  logic                                          send;
-  logic                                          send_class;
-  logic                                          last_class_q;
-  flit_t                                         send_flit;
-  logic                                          tx_valid_q;
-  flit_t                                         tx_flit_q;
-  logic                                          credits_home;
+  logic    [NumClasses-1:0]                       stage_valid;
+  staged_t [NumClasses-1:0]                       stage_front;
+  logic    [NumClasses-1:0]                       stage_pop;
+  logic    [NumClasses-1:0][ StageCountWidth-1:0] stage_count;
+  logic    [NumClasses-1:0][PacketCountWidth-1:0] whole_count_q;
+  logic    [NumClasses-1:0]                       head_ok;
+  logic    [NumClasses-1:0]                       class_drop;
+  logic    [    NumVcs-1:0]                       vc_ready;
+  logic    [    NumVcs-1:0]                       draw;
+  logic    [           1:0]                       draw_length;
+  logic                                           send;
+  logic                                           send_head;
+  logic                                           send_class;
+  logic                                           last_class_q;
+  logic                                           packet_open_q;
+  flit_t                                          send_flit;
+  logic                                           tx_valid_q;
+  flit_t                                          tx_flit_q;
+  logic                                           credits_home;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_inject
     localparam logic [VcWidth-1:0] ClassVc = vc_of(c[0], 2'd0);
@@ -99,6 +105,8 @@ module cj_ep_inject #(
     staged_t                      staged;
     head_t                        staged_head;
     logic                         push_ready;
+    logic                         tail_in;
+    logic                         tail_out;
 
     assign source = c == 0 ? inject_req_flit_i : inject_rsp_flit_i;
     assign source_head = head_t'(source.data);
@@ -172,8 +180,22 @@ module cj_ep_inject #(
         .count_o     (stage_count[c])
     );
 
+    // Whole packets in staging, counted by their tails
+    assign tail_in  = d2_valid_q && d2_flit_q.tail;
+    assign tail_out = stage_pop[c] && stage_front[c].flit.tail;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        whole_count_q[c] <= '0;
+      end else if (tail_in != tail_out) begin
+        whole_count_q[c] <= tail_in ? whole_count_q[c] + 1'b1 : whole_count_q[c] - 1'b1;
+      end
+    end
+
+    // Dropped flits leave staging on their own, a packet in progress keeps the link
     assign class_drop[c] = stage_valid[c] && stage_front[c].drop;
-    assign send_ok[c] = stage_valid[c] && !stage_front[c].drop && can_send[ClassVc];
+    assign head_ok[c] = stage_valid[c] && stage_front[c].flit.head && !stage_front[c].drop
+        && whole_count_q[c] != '0 && vc_ready[ClassVc];
     assign stage_pop[c] = class_drop[c] || (send && send_class == c[0]);
 
 `ifndef SYNTHESIS
@@ -182,6 +204,9 @@ module cj_ep_inject #(
         route_valid == (d2_valid_q && d2_flit_q.head));
     a_stage_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) d2_valid_q |-> push_ready);
+    a_whole_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(whole_count_q[c]) <= 32'(stage_count[c]));
     flit_t source_shown_q;
     logic  source_stalled_q;
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -207,9 +232,19 @@ module cj_ep_inject #(
   assign route_drop_o       = class_drop[0] && stage_front[0].flit.head;
   assign rsp_route_drop_o   = class_drop[1] && stage_front[1].flit.head;
 
-  // Flit-by-flit class interleave
-  assign send               = |send_ok;
-  assign send_class         = (&send_ok) ? !last_class_q : send_ok[1];
+  // Packet by packet between the classes. The packet in progress sends a flit every cycle,
+  // because all its flits were staged before its head left.
+  always_comb begin
+    send_head  = 1'b0;
+    send_class = last_class_q;
+    if (packet_open_q) begin
+      send = 1'b1;
+    end else begin
+      send = |head_ok;
+      send_head = send;
+      send_class = (&head_ok) ? !last_class_q : head_ok[1];
+    end
+  end
 
   // Request heads in staging by stamp epoch
   logic request_stale;
@@ -242,32 +277,40 @@ module cj_ep_inject #(
     send_flit.data = FlitWidth'(head);
   end
 
+  // The head draws the credits of its whole packet
+  /* verilator lint_off UNUSEDSIGNAL */  // the length and the route state are read
+  head_t send_head_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign send_head_fields = head_t'(send_flit.data);
+  assign draw_length = send_head_fields.length;
+
   always_comb begin
     draw = '0;
-    if (send) begin
+    if (send_head) begin
       draw[send_flit.vc] = 1'b1;
     end
   end
 
   // Heads sent with an intermediate group feed NONMINIMAL, at most one a cycle
-  /* verilator lint_off UNUSEDSIGNAL */  // only the route state is read
-  head_t send_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  nonminimal_sent;
-  logic  nonminimal_q;
+  logic nonminimal_sent;
+  logic nonminimal_q;
 
-  assign send_head = head_t'(send_flit.data);
-  assign nonminimal_sent = send && send_flit.head && send_head.route.nonminimal;
+  assign nonminimal_sent = send_head && send_head_fields.route.nonminimal;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_valid_q   <= 1'b0;
-      last_class_q <= 1'b0;
-      nonminimal_q <= 1'b0;
+      tx_valid_q    <= 1'b0;
+      last_class_q  <= 1'b0;
+      packet_open_q <= 1'b0;
+      nonminimal_q  <= 1'b0;
     end else begin
       tx_valid_q <= send;
-      if (send) begin
+      if (send_head) begin
         last_class_q <= send_class;
+      end
+      if (send) begin
+        packet_open_q <= !send_flit.tail;
       end
       if (nonminimal_q || nonminimal_sent) begin
         nonminimal_q <= nonminimal_sent;
@@ -288,7 +331,7 @@ module cj_ep_inject #(
     tx_flit_o.valid = tx_valid_q;
   end
 
-  // Credits toward the router input port
+  // Credits toward the router input port, which the endpoint always sees as up
   logic [NumClasses-1:0][CountWidth-1:0] class_cap;
   /* verilator lint_off UNUSEDSIGNAL */  // per-VC counts are not needed here
   logic [    NumVcs-1:0][CountWidth-1:0] credits_used;
@@ -299,18 +342,19 @@ module cj_ep_inject #(
   cj_credit_mgr #(
       .Cfg(Cfg)
   ) u_credit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .link_up_i  (1'b1),
-      .depth_i    (CountWidth'(port_depth(Cfg, TermIndex))),
-      .class_cap_i(class_cap),
-      .draw_i     (draw),
-      .credit_i   (tx_credit_i),
-      .can_send_o (can_send),
-      .used_o     (credits_used),
-      .idle_o     (credits_home),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_i      (LinkUp),
+      .depth_i      (CountWidth'(port_depth(Cfg, TermIndex))),
+      .class_cap_i  (class_cap),
+      .draw_i       (draw),
+      .draw_length_i(draw_length),
+      .credit_i     (tx_credit_i),
+      .ready_o      (vc_ready),
+      .used_o       (credits_used),
+      .idle_o       (credits_home),
       /* verilator lint_off PINCONNECTEMPTY */  // the interface's clock is not gated per counter
-      .active_o   ()
+      .active_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
@@ -325,9 +369,16 @@ module cj_ep_inject #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Credit and VC of every flit sent
-  a_send_has_credit :
-  assert property (send |-> can_send[send_flit.vc]);
+  // Whole packets, contiguous on the link, each head with credits for its packet
+  a_head_has_credit :
+  assert property (send_head |-> vc_ready[send_flit.vc]);
+  a_packet_flit_staged :
+  assert property (packet_open_q |-> stage_valid[last_class_q]
+      && !stage_front[last_class_q].flit.head && !stage_front[last_class_q].drop);
+  a_head_opens_packet :
+  assert property (send |-> send_flit.head == send_head);
+  a_head_length :
+  assert property (send_head |-> send_head_fields.length != 2'd0);
   a_tx_vc_by_class :
   assert property (tx_flit_o.valid |-> tx_flit_o.vc == vc_of(
       ClassRequest, 2'd0

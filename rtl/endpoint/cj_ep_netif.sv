@@ -1,17 +1,13 @@
 // Network interface of the endpoint on terminal port TermIndex. The injection side stages requests
-// and responses per class and sends them flit by flit into the router, and the ejection side
-// reassembles what the router delivers and hands on whole packets. A request's age grows by the
-// cycles it waits here, in both directions, measured on a wait clock shared by the two sides.
+// and responses per class and sends each packet whole into the router once it has credits for all of
+// its flits. The ejection side collects what the router delivers and hands on whole packets. A
+// request's age grows by the cycles it waits here, in both directions, measured on a wait clock
+// shared by the two sides.
 //
-// Network side:
-// - tx_flit_o feeds input port TermIndex of the router, whose buffer depth and class caps are
-//   mirrored by the credit manager (cfg_i.class_cap_local).
-// - rx_flit_i comes from output port TermIndex. The router's credit manager for that output must
-//   count against Cfg.eject_depth with one reserved flit per VC and a class cap of
-//   (eject_depth - num_vcs) / 2, so each class owns a pool of 17 flits here. An arrival beyond that
-//   is an assertion failure.
-// - rx_credit_o returns at most one credit per cycle. A poisoned packet is discarded here and its
-//   credits are returned like any other.
+// The router's credit manager for output TermIndex must model the ejection buffer exactly: 3 flits
+// reserved per VC and a pool of (eject_depth - 18) / 2 = 16 flits per class, with no shared pool.
+// An arrival beyond that is an assertion failure. A packet with a poisoned flit is dropped here and
+// counted on cut_o, and its credits are returned like any other.
 module cj_ep_netif #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter int unsigned TermIndex = 0
@@ -32,6 +28,7 @@ module cj_ep_netif #(
     input  cj_pkg::flit_t       rx_flit_i,
     output cj_pkg::credit_t     rx_credit_o,
     output logic                route_drop_o,
+    output logic                cut_o,
     output logic                idle_o,
     output logic                rsp_route_drop_o,
     input  cj_pkg::estimate_t   estimate_i,
@@ -97,6 +94,7 @@ module cj_ep_netif #(
       .eject_req_ready_i(eject_req_ready_i),
       .eject_rsp_flit_o (eject_rsp_flit_o),
       .eject_rsp_ready_i(eject_rsp_ready_i),
+      .cut_o            (cut_o),
       .request_waiting_o(eject_waiting),
       .idle_o           (eject_idle)
   );

@@ -43,7 +43,8 @@ module tb;
         .event_lifetime_drop_o(events[e][4]),
         .event_route_drop_o(events[e][5]),
         .drained_o(drained[e]),
-        .event_rsp_route_drop_o(events[e][6])
+        .event_rsp_route_drop_o(events[e][6]),
+        .cut_event_o(events[e][7])
     );
   end
 
@@ -302,9 +303,13 @@ module tb;
         net.send_percent = 70;
         net.delay_max = 10;
         wait_idle(0);
+        $display("storm: responses sent while a request could not go: %0d toward the endpoints, %0d from them",
+                 net.responses_at_cap_out, net.responses_at_cap_in);
+        if (net.responses_at_cap_out == 0) fail("requests never reached their class cap at an ejection buffer");
+        else pass_check();
       end
 
-      // Writes for one cluster interleaved flit by flit on different VCs
+      // Writes for one cluster from two initiators, whole packets alternating between VCs
       "dr7": begin
         for (int e = 0; e < 2; e++) begin
           masters[e].bursts_left = bursts;
@@ -314,7 +319,7 @@ module tb;
           masters[e].window = 1024;
         end
         net.vc_mix = 1;
-        net.interleave = 1;
+        net.rotate_vcs = 1;
         net.body_gap_max = 0;
         net.delay_max = 6;
         wait_idle(0);
@@ -389,6 +394,43 @@ module tb;
 
         // Same-line writes of one ID time out one after the other
         wait_idle(4 * (3000 + 1024) + 2000);
+      end
+
+      // Request class at its cap in the router input with slow memories everywhere, while the
+      // same endpoints keep injecting responses
+      "classcap": begin
+        setup_random(bursts);
+        cfg.class_cap_local[0] = CountWidth'(6);
+        for (int e = 0; e < NumEndpoints; e++) begin
+          masters[e].max_outstanding = 48;
+          masters[e].write_percent = 70;
+          masters[e].full_lines = 1;
+          memories[e].ready_percent = 30;
+          memories[e].latency_max = 200;
+        end
+        net.credit_delay_max = 20;
+        wait_idle(0);
+        $display("classcap: responses injected while a request could not go: %0d", net.responses_at_cap_in);
+        if (net.responses_at_cap_in == 0) fail("requests never reached their class cap at injection");
+        else pass_check();
+      end
+
+      // Packets cut by a link going down end in poisoned fillers and are dropped at ejection
+      "cut": begin
+        int cut_total;
+        setup_random(bursts);
+        cfg.timeout = 20'd3000;
+        for (int e = 0; e < NumEndpoints; e++) begin
+          masters[e].max_outstanding = 12;
+          masters[e].max_len = 7;
+        end
+        net.cut_percent = 8;
+        wait_idle(4 * (3000 + 1024) + 2000);
+        cut_total = 0;
+        for (int e = 0; e < NumEndpoints; e++) cut_total += net.cut_sent[e];
+        $display("cut: %0d packets cut", cut_total);
+        if (cut_total == 0) fail("no packet was cut");
+        else pass_check();
       end
 
       // Responses with a stale incarnation or generation are dropped

@@ -73,7 +73,8 @@ module tb;
         .event_lifetime_drop_o(events[e][4]),
         .event_route_drop_o(events[e][5]),
         .drained_o(drained[e]),
-        .event_rsp_route_drop_o(events[e][6])
+        .event_rsp_route_drop_o(events[e][6]),
+        .cut_event_o(events[e][7])
     );
 
     assign gate_enable[e] = {
@@ -108,7 +109,8 @@ module tb;
         .event_lifetime_drop_o(twin_events[e][4]),
         .event_route_drop_o(twin_events[e][5]),
         .drained_o(twin_drained[e]),
-        .event_rsp_route_drop_o(twin_events[e][6])
+        .event_rsp_route_drop_o(twin_events[e][6]),
+        .cut_event_o(twin_events[e][7])
     );
 
     initial begin

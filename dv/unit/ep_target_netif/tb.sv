@@ -12,8 +12,9 @@ module tb;
   localparam int NumRouters = cj_test_cfg_pkg::GroupRouters;
   localparam int Lifetime = 3000;
   localparam int InjectDepth = 64;
-  localparam int InjectCap = 43;
-  localparam int EjectPool = 17;
+  localparam int InjectCap = 34;
+  localparam int EjectDepth = 50;
+  localparam int EjectPool = 16;
   localparam int Watchdog = 400000;
   localparam int AgeSlack = 4;
 
@@ -42,6 +43,7 @@ module tb;
   logic target_idle;
   logic netif_idle;
   logic [1:0] route_drop;
+  logic cut;
 
   cj_ep_netif #(
       .Cfg(Cfg),
@@ -63,6 +65,7 @@ module tb;
       .rx_flit_i         (rx_flit),
       .rx_credit_o       (rx_credit),
       .route_drop_o      (route_drop[0]),
+      .cut_o             (cut),
       .idle_o            (netif_idle),
       .rsp_route_drop_o  (route_drop[1])
   );
@@ -236,24 +239,25 @@ module tb;
   bit freeze_vc3 = 0;
   int credit_rate = 70;
   packet_t tx_packet[NumVcs];
+  int tx_open_vc = -1;
   int response_flits_in_window = 0;
 
-  function automatic void check_inject_rule(int vc);
+  // A head of `length` flits is allowed when, counted whole on its VC, it overdraws neither the
+  // pool beyond the 3 flits every VC owns nor its class share
+  function automatic bit rule_allows(int used[NumVcs], int vc, int length, int depth, int cap);
     int pool_class;
     int pool_total;
-    int cls;
-    cls = vc / 3;
-    if (tx_used[vc] == 0) return;
+    int count;
     pool_class = 0;
     pool_total = 0;
     for (int v = 0; v < NumVcs; v++) begin
-      if (tx_used[v] > 0) begin
-        pool_total += tx_used[v] - 1;
-        if (v / 3 == cls) pool_class += tx_used[v] - 1;
+      count = used[v] + (v == vc ? length : 0);
+      if (count > MaxPacketFlits) begin
+        pool_total += count - MaxPacketFlits;
+        if (v / 3 == vc / 3) pool_class += count - MaxPacketFlits;
       end
     end
-    if (pool_class >= InjectCap || pool_total >= InjectDepth - NumVcs)
-      fail($sformatf("flit on VC %0d without a credit", vc));
+    return pool_class <= cap && pool_total <= depth - NumVcs * MaxPacketFlits;
   endfunction
 
   int tx_head_cycle = 0;
@@ -348,6 +352,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       tx_credit <= '0;
+      tx_open_vc = -1;
       for (int v = 0; v < NumVcs; v++) begin
         tx_used[v] = 0;
         tx_buffered[v] = 0;
@@ -377,19 +382,30 @@ module tb;
         end
       end
 
-      // Arrivals
+      // Arrivals: whole packets on consecutive cycles, credits for all flits at the head
+      if (!tx_flit.valid && tx_open_vc >= 0) fail("idle cycle inside an injected packet");
       if (tx_flit.valid) begin
         int v;
+        head_t head;
         v = int'(tx_flit.vc);
+        head = head_t'(tx_flit.data);
         if (v != 0 && v != 3) fail($sformatf("injection on VC %0d", v));
-        check_inject_rule(v);
-        tx_used[v]++;
+        if (tx_flit.head) begin
+          if (tx_open_vc >= 0) fail("head injected inside another packet");
+          if (!rule_allows(tx_used, v, int'(head.length), InjectDepth, InjectCap))
+            fail($sformatf("%0d-flit packet on VC %0d without credits", head.length, v));
+          tx_used[v] += int'(head.length);
+          tx_open_vc = v;
+        end else if (v != tx_open_vc) begin
+          fail($sformatf("body flit on VC %0d, open packet on VC %0d", v, tx_open_vc));
+        end
         tx_buffered[v]++;
         if (tx_flit.head != (tx_packet[v].size() == 0)) fail("injected packet not whole");
         tx_packet[v].push_back(tx_flit);
         if (v == 0 && tx_flit.head) tx_head_cycle = cycle;
         if (v == 3) response_flits_in_window++;
         if (tx_flit.tail) begin
+          tx_open_vc = -1;
           if (v == 0) check_local_request(tx_packet[v]);
           else check_response(tx_packet[v]);
           tx_packet[v].delete();
@@ -412,14 +428,11 @@ module tb;
   int read_percent = 50;
   bit rx_generate = 0;
 
-  function automatic bit eject_allowed(int vc);
-    int pool_class;
-    if (rx_used[vc] == 0) return 1;
-    pool_class = 0;
-    for (int v = (vc / 3) * 3; v < (vc / 3) * 3 + 3; v++) begin
-      if (rx_used[v] > 0) pool_class += rx_used[v] - 1;
-    end
-    return pool_class < EjectPool;
+  // The router's terminal output: 50 flits, 3 per VC and 16 per class, so the total never binds
+  function automatic bit eject_allowed(int vc, flit_t head_flit);
+    head_t head;
+    head = head_t'(head_flit.data);
+    return rule_allows(rx_used, vc, int'(head.length), EjectDepth, EjectPool);
   endfunction
 
   function automatic resp_e line_response(logic [LineAddrWidth-1:0] line);
@@ -520,15 +533,28 @@ module tb;
     end
   endfunction
 
-  // A packet whose tail is poisoned stands for one cut by a link restart upstream
-  function automatic void maybe_poison(int vc);
-    if ($urandom_range(99) < poison_percent) begin
-      rx_queue[vc][rx_queue[vc].size()-1].poison = 1'b1;
+  // A packet cut by a link restart upstream arrives completed by poisoned zero-data fillers from
+  // the cut on, so the body and the tail may both be poisoned
+  int cuts_made = 0;
+  int cuts_seen = 0;
+  int cut_bodies = 0;
+
+  // New packets are made only on an empty VC queue, so the queue holds exactly the packet
+  function automatic void maybe_cut(int vc);
+    int length;
+    int cut_at;
+    length = rx_queue[vc].size();
+    if (length < 2 || $urandom_range(99) >= poison_percent) return;
+    cut_at = 1 + $urandom_range(length - 2);
+    if (cut_at < length - 1) cut_bodies++;
+    for (int f = cut_at; f < length; f++) begin
+      rx_queue[vc][f].poison = 1'b1;
+      rx_queue[vc][f].data   = '0;
     end
   endfunction
 
   packet_t rx_partial[NumVcs];
-  int interleaved_flits = 0;
+  int rx_open_vc = -1;
 
   task automatic rx_tail_sent(int vc, flit_t tail);
     packet_t pkt;
@@ -559,6 +585,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       rx_flit <= '0;
+      rx_open_vc = -1;
       for (int v = 0; v < NumVcs; v++) begin
         rx_used[v] = 0;
         rx_queue[v].delete();
@@ -569,6 +596,7 @@ module tb;
         if (rx_used[rx_credit.vc] == 0) fail("ejection credit for an empty VC");
         else rx_used[rx_credit.vc]--;
       end
+      if (cut) cuts_seen++;
 
       // New packets on idle VCs
       if (rx_generate) begin
@@ -579,37 +607,47 @@ module tb;
               age = ($urandom_range(99) < expire_percent) ? Lifetime + $urandom_range(200) :
                   $urandom_range(100);
               rx_request_index[v] = make_remote_request(v, age);
-              maybe_poison(v);
+              maybe_cut(v);
             end else if (v >= 3 && $urandom_range(99) < remote_response_rate) begin
               make_remote_response(v);
-              maybe_poison(v);
+              maybe_cut(v);
             end
           end
         end
       end
 
-      // One flit per cycle from a random VC that holds a credit
+      // Packet by packet: a head from a random VC whose whole packet fits draws all its credits,
+      // then that packet's flits with random gaps
       begin
         int pick;
         int start;
         pick  = -1;
         start = $urandom_range(NumVcs - 1);
         if ($urandom_range(99) < rx_rate) begin
-          for (int k = 0; k < NumVcs; k++) begin
-            int v;
-            v = (start + k) % NumVcs;
-            if (pick < 0 && rx_queue[v].size() != 0 && eject_allowed(v)) pick = v;
+          if (rx_open_vc >= 0) pick = rx_open_vc;
+          else begin
+            for (int k = 0; k < NumVcs; k++) begin
+              int v;
+              v = (start + k) % NumVcs;
+              if (pick < 0 && rx_queue[v].size() != 0
+                  && eject_allowed(v, rx_queue[v][0]))
+                pick = v;
+            end
           end
         end
         if (pick >= 0) begin
           flit_t flit;
           flit = rx_queue[pick].pop_front();
-          rx_used[pick]++;
-          for (int w = 0; w < NumVcs; w++) begin
-            if (w != pick && rx_partial[w].size() != 0) interleaved_flits++;
+          if (flit.head) begin
+            head_t head;
+            head = head_t'(flit.data);
+            rx_used[pick] += int'(head.length);
+            rx_open_vc = pick;
           end
+          if (flit.tail) rx_open_vc = -1;
           rx_partial[pick].push_back(flit);
           rx_flit <= flit;
+          if (flit.tail && flit.poison) cuts_made++;
           if (flit.tail) rx_tail_sent(pick, flit);
         end else begin
           rx_flit <= '0;
@@ -1160,12 +1198,14 @@ module tb;
     phase = "starve";
     freeze_vc0 = 1;
     expire_percent = 0;
-    // With all VC 0 credits home, 3-flit writes run out of credits inside a packet (44 = 14 x 3
-    // + 2), which is the case where whole-packet injection would block responses
+    // 3-flit writes use up the request class share (34 pool flits over 3 reserved), and the
+    // next request must then wait between packets while responses pass it
     add_local_requests(20, 1);
     add_local_requests(40, 0);
     wait_cycles(200);
-    if (tx_packet[0].size() == 0) fail("VC 0 did not stall inside a packet");
+    if (tx_packet[0].size() != 0) fail("VC 0 stalled inside a packet");
+    if (tx_used[0] < MaxPacketFlits + InjectCap - 2)
+      fail($sformatf("VC 0 stalled with %0d flits counted", tx_used[0]));
     response_flits_in_window = 0;
     rx_generate = 1;
     remote_response_rate = 0;
@@ -1187,6 +1227,10 @@ module tb;
     double_drop();
     full_table();
     if ($test$plusargs("park")) park_full();
+
+    // Every cut packet reported once, counted before the reset loses packets on the way
+    if (cuts_seen != cuts_made) fail($sformatf("%0d cut packets reported, %0d sent", cuts_seen, cuts_made));
+    if (cut_bodies == 0) fail("no packet cut before its last body flit");
     reset_under_traffic();
 
     wait_cycles(20);
@@ -1201,7 +1245,6 @@ module tb;
         fail($sformatf("no response for request %0d", i));
     end
     if (line_hold_cycles == 0) fail("same-line write hold never exercised");
-    if (interleaved_flits == 0) fail("receive side never interleaved packets of different VCs");
     if (mem_interleave && interleaved_beats == 0) fail("memory never interleaved read data");
     while (inject_sent.size() != 0 && inject_sent[0].unroutable) begin
       void'(inject_sent.pop_front());
@@ -1211,7 +1254,7 @@ module tb;
     if (route_drops_seen != unroutable_made)
       fail($sformatf("%0d route drops, expected %0d", route_drops_seen, unroutable_made));
     $display("cycles with a head waiting on a full target table: %0d", table_full_cycles);
-    $display("flits received while another VC had a packet open: %0d", interleaved_flits);
+    $display("cut packets: %0d, %0d of them with a poisoned body flit", cuts_made, cut_bodies);
     if (mem_interleave) $display("R beats sent with another read open: %0d", interleaved_beats);
     $display("largest uncounted request wait on injection: %0d cycles", age_slack_seen);
     $display(

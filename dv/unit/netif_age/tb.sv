@@ -8,7 +8,7 @@ module tb;
   localparam int HereGroup = 2;
   localparam int HereRouter = 1;
   localparam int NumGroups = 9;
-  localparam int InjectCap = 43;
+  localparam int InjectCap = 34;
   localparam int MaxAge = 65535;
   localparam int InjectSlack = 4;
   localparam int EjectSlack = 8;
@@ -58,6 +58,7 @@ module tb;
       .rx_flit_i         (rx_flit),
       .rx_credit_o       (rx_credit),
       .route_drop_o      (),
+      .cut_o             (),
       .idle_o            (netif_idle),
       .rsp_route_drop_o  (),
       .estimate_i        ('0),
@@ -384,8 +385,9 @@ module tb;
     wait_cycles(20);
   endtask
 
-  // Requests that wait for injection credits, one per epoch phase. Once 44 one-flit requests
-  // have spent every credit that VC 0 can hold, the next ones wait in staging.
+  // Requests that wait for injection credits, one per epoch phase. A head goes only while a
+  // 3-flit packet would fit, so after 35 one-flit requests (3 reserved flits and 32 of the 34 in
+  // the class share) the next ones wait in staging.
   task automatic inject_hold(longint hold, int spacing, int count, int age);
     set_hold(hold_credits, 1);
     for (int i = 0; i < 1 + InjectCap; i++) queue_inject(0);

@@ -500,16 +500,11 @@ module tb;
         flit.vc = 3'd3;
         flit.data = line.snapshot[w*256+:256];
         flit.tail = w == 1;
-        if (resp.cut == 1 && w == 1) begin
+        // A cut packet is completed to its length by poisoned zero-data fillers, from the tail
+        // only (cut 1) or from the first data flit on (cut 2)
+        if (w >= 2 - resp.cut) begin
           flit.poison = 1'b1;
           flit.data   = '0;
-        end
-        if (resp.cut == 2) begin
-          flit.poison = 1'b1;
-          flit.tail   = 1'b1;
-          flit.data   = '0;
-          tx_flits.push_back(flit);
-          break;
         end
         tx_flits.push_back(flit);
       end
