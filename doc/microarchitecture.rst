@@ -99,24 +99,37 @@ Input port and buffer
 The input port keeps a shared buffer in cj_bellow_mem, per-VC linked lists through a side array
 (cj_rf_1r1w, holding the next pointer, tail bit and routing fields of each slot) and one free list per bank.
 The flits of each VC alternate banks (the k-th flit of a VC's queue goes to bank k mod 2, or to the other bank
-when that one is full), so reading one VC alternates too. Per-VC head registers stay loaded, so the next
-packet of a VC is the front candidate in the cycle after its predecessor's tail is granted.
+when that one is full), so reading one VC alternates too. The first four entries of every VC sit in flops
+(cj_input_list), and the first three of them are visible to the port, so the next packet of a VC can be
+allocated while its predecessor's last flits are still leaving.
 
-Toward the allocators the port shows one candidate per VC (``cand_o``). It is the front flit that has not been
-granted yet, with its output port (the head's lookahead, kept for the whole packet), its output VC (input VC
-+ 1 on a global port), an age rank, its bank, and whether the VC already owns its output VC. When the flit
-behind it in the same packet is already buffered, ``second_valid``, ``second_tail`` and ``second_bank``
-describe it, which lets the switch allocator keep a VC streaming at one flit per cycle.
+Toward the allocators the port shows one candidate per VC (``cand_o``). It is the VC's next head that has not
+been granted by the switch, with its length, its output port (the head's lookahead), its output VC (input VC
++ 1 on a global port), an age rank, its bank, and whether VC allocation has granted it (``allocated``). The
+flag is set by ``va_grant_i`` and cleared when the switch grants the head, so both in one cycle leave it clear.
+
+A switch grant (``sa_grant_i``) always takes the front flit of its VC. When it takes a head of two or three
+flits, the port opens its send state for that VC and counts the flits still to leave, and the state closes
+when the tail is granted. ``send_o`` carries that registered state together with the front flit of the VC in
+send (present, tail and bank), and the switch allocator grants the body flits from it. A filler flit counts
+as present. For the VC in send the candidate is the entry behind the flits still to leave, at window
+position 1 or 2. For example, VC 2 holds a 3-flit packet A and a 1-flit packet B, and A's head is granted in
+cycle t. In cycle t + 1 ``send_o`` shows A's first body flit and ``cand_o[2]`` shows B at position 2, so B can
+win VC allocation while A's body and tail leave, and B's head can follow A's tail in the next cycle. A head
+that still waits in the linked list shows up once it has been fetched into the window, a few cycles later.
 
 When a head leaves, the port rewrites its lookahead with the port at the next router, its VC sideband with
 the output VC and its route state with the route computation's result. At buffer write the head's stamp is
-loaded with the free-running time base, and the output port later turns it into age. A packet whose output
-port is disabled, or whose route computation reports a drop, is never offered. Its slots are freed and
-credited, and ``drop_o`` pulses once for it.
+loaded with the free-running time base, and the output port later turns it into age. A packet is dropped
+whole at the receive stage when its output port is disabled or down (``port_down_i``, the link guard's
+LinkDown state as registered by the router), or when its destination is invalid. Its flits are never
+written, they are credited as they arrive, and ``drop_o`` pulses once for the packet.
 
-When ``link_up`` falls the port stops writing and crediting, and every VC whose last received flit was not a
-tail gets a poisoned tail. If the packet still has buffered flits, the synthetic tail is queued behind them
-without a slot. It goes through allocation like any tail, so the output VC it holds downstream is released.
+When ``link_up`` falls the port stops writing and crediting. The receive stage keeps the number of flits
+that the open packet of each VC still owes, and a packet cut by the fall is completed with that many filler
+flits: poisoned, zero data, on the same VC, with the tail on the last. Fillers are queued behind any flits
+the VC still holds, take no slot and return no credit, and they cross the switch like other flits, so the
+downstream credits drawn for the packet are used up exactly.
 
 Bellow
 ~~~~~~
@@ -331,7 +344,7 @@ work, and the gate is open in the cycles where some register of the region may c
 Region              Gates  Open while
 ==================  =====  ==================================================================================
 input port          32     a flit is on the receive pins with the link up (the one-cycle look-ahead), or the
-                           port holds a flit, a pending credit, a poisoned tail, a route lookup, a bellow
+                           port holds a flit, a pending credit, a filler flit, a route lookup, a bellow
                            write or a slot-pool refill, or ``link_up`` has just changed
 allocator slice     32     input p has a candidate or a registered pick, or an offer or row request names
                            output p, or one of output p's VCs is released

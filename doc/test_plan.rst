@@ -22,8 +22,10 @@ bellow_mem       cj_bellow_mem                    every read returns the last da
                                                   forwarding from the bellow, one write and one read per cycle
 input_port       cj_input_port                    per-VC order and packet integrity, credits returned once per
                                                   flit, reserved-plus-pool and class caps, head rewrite, drops for
-                                                  disabled ports, discard while link is down, poisoned tails, bank
-                                                  stress with one VC blocked and another streaming
+                                                  disabled and down ports, discard while link is down, filler
+                                                  flits, candidate behind an open packet, send state, packets of
+                                                  one VC back to back, bank stress with one VC blocked and another
+                                                  streaming
 alloc            cj_vc_alloc, cj_switch_alloc     one grant per output VC and per (row, output), no grant without
                                                   a credit flag in the cycle before, column slot or against avoid,
                                                   held VCs never offered, the row-starvation case of the design
@@ -529,9 +531,9 @@ R1     stale response after reset            a response with the previous incarn
 R2     link restart overflow                 link-up falls with flits buffered and in the crossbar, then rises   input_port,
                                              only after both ends report ready. Credits must restart at their    credit_mgr,
                                              initial counts and no flit from before may appear                   router_level
-R3     cut packet holding VCs                link-up falls mid-packet on several VCs, with and without buffered   input_port
-                                             body flits. Each gets one poisoned tail and later packets on the
-                                             same output VC must pass
+R3     cut packet holding VCs                link-up falls mid-packet with one and with two flits missing, with  input_port
+                                             and without flits of the VC buffered. The packet must be completed
+                                             with filler flits and later packets on the same VC must pass
 R4     timed-out write at the memory port    two writes to one line arrive while the memory stalls the first.    ep_target_netif
                                              The second must not be issued until the first completes
 R5     age missing the wake wait             a head waits in a column buffer for a sleeping output, and its age  router_level

@@ -1,6 +1,7 @@
 // Per-VC flit queues of the input buffer. The first Window entries of every VC sit
-// in flops, so the front and second candidates come straight from registers, and the
-// rest of the queue is a linked list through the slot-indexed next-pointer file. One
+// in flops, and the first Visible of them are shown from registers, so the input port
+// can offer the head behind a packet that is still leaving. The rest of the queue is a
+// linked list through the slot-indexed next-pointer file. One
 // list entry per cycle is fetched into a window, chasing the pointer returned in the
 // same cycle, which keeps a single VC streaming at one flit per cycle. An arrival
 // enters its window directly when nothing of its VC is left in the list.
@@ -8,6 +9,7 @@ module cj_input_list #(
     parameter int unsigned Depth = 64,
     parameter int unsigned NumVcs = 6,
     parameter type info_t = logic,
+    parameter int unsigned Visible = 3,
     localparam int unsigned SlotWidth = $clog2(Depth),
     localparam int unsigned VcIndexWidth = (NumVcs > 1) ? $clog2(NumVcs) : 1,
     localparam int unsigned Window = 4,
@@ -17,22 +19,20 @@ module cj_input_list #(
       info_t                info;
     }
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      push_valid_i,
-    input  logic   [VcIndexWidth-1:0] push_vc_i,
-    input  logic   [   SlotWidth-1:0] push_slot_i,
-    input  info_t                     push_info_i,
-    input  logic   [      NumVcs-1:0] synthetic_valid_i,
-    input  info_t  [      NumVcs-1:0] synthetic_info_i,
-    output logic   [      NumVcs-1:0] synthetic_done_o,
-    input  logic                      pop_valid_i,
-    input  logic   [VcIndexWidth-1:0] pop_vc_i,
-    output logic   [      NumVcs-1:0] front_valid_o,
-    output entry_t [      NumVcs-1:0] front_o,
-    output logic   [      NumVcs-1:0] second_valid_o,
-    output entry_t [      NumVcs-1:0] second_o,
-    output logic                      empty_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   push_valid_i,
+    input  logic   [VcIndexWidth-1:0]              push_vc_i,
+    input  logic   [   SlotWidth-1:0]              push_slot_i,
+    input  info_t                                  push_info_i,
+    input  logic   [      NumVcs-1:0]              synthetic_valid_i,
+    input  info_t  [      NumVcs-1:0]              synthetic_info_i,
+    output logic   [      NumVcs-1:0]              synthetic_done_o,
+    input  logic                                   pop_valid_i,
+    input  logic   [VcIndexWidth-1:0]              pop_vc_i,
+    output logic   [      NumVcs-1:0][Visible-1:0] entry_valid_o,
+    output entry_t [      NumVcs-1:0][Visible-1:0] entry_o,
+    output logic                                   empty_o
 );
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
@@ -224,12 +224,12 @@ module cj_input_list #(
     end
   end
 
-  // Candidate outputs
+  // Visible window entries
   for (genvar v = 0; v < NumVcs; v++) begin : g_out
-    assign front_valid_o[v]  = window_count_q[v] != '0;
-    assign front_o[v]        = window_q[v][0];
-    assign second_valid_o[v] = window_count_q[v] > WindowCountWidth'(1);
-    assign second_o[v]       = window_q[v][1];
+    for (genvar i = 0; i < Visible; i++) begin : g_entry
+      assign entry_valid_o[v][i] = window_count_q[v] > WindowCountWidth'(i);
+      assign entry_o[v][i]       = window_q[v][i];
+    end
   end
 
   assign empty_o = (window_count_q == '0) && (list_count_q == '0) && !fetch_valid_q;
@@ -267,7 +267,7 @@ module cj_input_list #(
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_pop_needs_front :
-  assert property (pop_valid_i |-> front_valid_o[pop_vc_i]);
+  assert property (pop_valid_i |-> entry_valid_o[pop_vc_i][0]);
   a_push_vc_in_range :
   assert property (push_valid_i |-> 32'(push_vc_i) < NumVcs);
   a_list_count_bound :

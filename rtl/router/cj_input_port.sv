@@ -1,9 +1,10 @@
 // Router input port: the shared two-bank flit buffer and the per-VC queues that feed
 // the allocators, behind the receive stage (cj_input_receive). A flit is written in
-// the cycle after the receive pins into a slot of the bank its VC alternates to, and
-// the front and second flit of every VC are offered from registers. A granted flit is
-// read in the next cycle and leaves on the crossbar row one cycle later, with a head's
-// lookahead, route state and VC rewritten for the next router, and its credit goes upstream.
+// the cycle after the receive pins into a slot of the bank its VC alternates to. Each VC
+// offers its next head that has not left, which for the VC of the packet in progress is
+// the entry behind that packet's remaining flits, so packets of one VC follow each other
+// without a gap. A granted flit is read in the next cycle and leaves on the crossbar row
+// one cycle later, with a head rewritten for the next router, and its credit goes upstream.
 module cj_input_port #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter int unsigned PortIndex = 0
@@ -15,7 +16,9 @@ module cj_input_port #(
     input  logic                [cj_pkg::StampWidth-1:0] time_i,
     input  cj_pkg::flit_t                                rx_flit_i,
     output cj_pkg::credit_t                              rx_credit_o,
+    input  logic                [     Cfg.num_ports-1:0] port_down_i,
     output cj_pkg::vc_cand_t    [       Cfg.num_vcs-1:0] cand_o,
+    output cj_pkg::send_t                                send_o,
     output logic                                         avoid_valid_o,
     output logic                                         avoid_bank_o,
     input  cj_pkg::in_grant_t                            va_grant_i,
@@ -45,6 +48,7 @@ module cj_input_port #(
     logic                 head;
     logic                 tail;
     logic                 poison;
+    logic [1:0]           length;
     logic [PortWidth-1:0] port;
     logic [RankWidth-1:0] rank;
     logic                 up;
@@ -100,6 +104,7 @@ module cj_input_port #(
       .link_up_i        (link_up_i),
       .time_i           (time_i),
       .rx_flit_i        (rx_flit_i),
+      .port_down_i      (port_down_i),
       .bank_ready_next_i(bank_ready_next),
       .reeval_i         (reeval_i),
       .accept_o         (accept),
@@ -160,16 +165,17 @@ module cj_input_port #(
   assign write_slot = {bank_index[rx_bank], rx_bank};
 
   // Flit queues
-  logic   [NumVcs-1:0] front_valid;
-  entry_t [NumVcs-1:0] front;
-  logic   [NumVcs-1:0] second_valid;
-  entry_t [NumVcs-1:0] second;
-  logic                lists_empty;
+  logic   [NumVcs-1:0][MaxPacketFlits-1:0] entry_valid;
+  entry_t [NumVcs-1:0][MaxPacketFlits-1:0] entry;
+  logic   [NumVcs-1:0]                     front_valid;
+  entry_t [NumVcs-1:0]                     front;
+  logic                                    lists_empty;
 
   cj_input_list #(
-      .Depth (Depth),
-      .NumVcs(NumVcs),
-      .info_t(info_t)
+      .Depth  (Depth),
+      .NumVcs (NumVcs),
+      .info_t (info_t),
+      .Visible(MaxPacketFlits)
   ) u_list (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -182,37 +188,78 @@ module cj_input_port #(
       .synthetic_done_o (synthetic_done),
       .pop_valid_i      (sa_grant_i.valid),
       .pop_vc_i         (VcIndexWidth'(sa_grant_i.vc)),
-      .front_valid_o    (front_valid),
-      .front_o          (front),
-      .second_valid_o   (second_valid),
-      .second_o         (second),
+      .entry_valid_o    (entry_valid),
+      .entry_o          (entry),
       .empty_o          (lists_empty)
   );
 
-  // A head whose route computation starts late sits out the first allocation
-  logic                 hold_valid_q;
-  logic [SlotWidth-1:0] hold_slot_q;
-  logic [   NumVcs-1:0] waiting;
+  for (genvar v = 0; v < NumVcs; v++) begin : g_front
+    assign front_valid[v] = entry_valid[v][0];
+    assign front[v]       = entry[v][0];
+  end
 
+  // Packet in progress, from its head's grant to its tail's
+  entry_t               granted;
+  logic                 send_active_q;
+  logic   [VcWidth-1:0] send_vc_q;
+  logic   [        1:0] send_left_q;
+
+  assign granted = front[sa_grant_i.vc];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_active_q <= 1'b0;
+      send_vc_q     <= '0;
+      send_left_q   <= '0;
+    end else if (sa_grant_i.valid) begin
+      if (granted.info.head) begin
+        send_active_q <= !granted.info.tail;
+        send_vc_q     <= sa_grant_i.vc;
+        send_left_q   <= granted.info.length - 2'd1;
+      end else begin
+        send_active_q <= !granted.info.tail;
+        send_left_q   <= send_left_q - 2'd1;
+      end
+    end
+  end
+
+  assign send_o.active     = send_active_q;
+  assign send_o.vc         = send_vc_q;
+  assign send_o.flit_valid = send_active_q && front_valid[send_vc_q];
+  assign send_o.flit_tail  = front[send_vc_q].info.tail;
+  assign send_o.flit_bank  = front[send_vc_q].slot[0];
+
+  // Next head of every VC. On the VC in progress it sits behind the flits still to leave.
+  logic                   hold_valid_q;
+  logic   [SlotWidth-1:0] hold_slot_q;
+  logic   [   NumVcs-1:0] cand_present;
+  entry_t [   NumVcs-1:0] cand_entry;
+  logic   [   NumVcs-1:0] waiting;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_cand_entry
+    logic [1:0] position;
+    assign position = (send_active_q && send_vc_q == VcWidth'(v)) ? send_left_q : 2'd0;
+    assign cand_present[v] = entry_valid[v][position];
+    assign cand_entry[v] = entry[v][position];
+  end
+
+  // A head whose route computation starts late sits out the first allocation
   for (genvar v = 0; v < NumVcs; v++) begin : g_waiting
-    assign waiting[v] = hold_valid_q && !front[v].synthetic && front[v].slot == hold_slot_q;
+    assign waiting[v] = hold_valid_q && !cand_entry[v].synthetic
+        && cand_entry[v].slot == hold_slot_q;
   end
 
   // Candidates
   logic [NumVcs-1:0] allocated_q;
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_cand
-    assign cand_o[v].valid        = front_valid[v] && !waiting[v];
-    assign cand_o[v].head         = front[v].info.head;
-    assign cand_o[v].tail         = front[v].info.tail;
-    assign cand_o[v].allocated    = allocated_q[v];
-    assign cand_o[v].port         = front[v].info.port;
-    assign cand_o[v].out_vc       = VcWidth'(v) + VcWidth'(front[v].info.up);
-    assign cand_o[v].rank         = front[v].info.rank;
-    assign cand_o[v].bank         = front[v].slot[0];
-    assign cand_o[v].second_valid = second_valid[v] && !front[v].info.tail;
-    assign cand_o[v].second_tail  = second[v].info.tail;
-    assign cand_o[v].second_bank  = second[v].slot[0];
+    assign cand_o[v].valid     = cand_present[v] && !waiting[v];
+    assign cand_o[v].allocated = allocated_q[v];
+    assign cand_o[v].length    = cand_entry[v].info.length;
+    assign cand_o[v].port      = cand_entry[v].info.port;
+    assign cand_o[v].out_vc    = VcWidth'(v) + VcWidth'(cand_entry[v].info.up);
+    assign cand_o[v].rank      = cand_entry[v].info.rank;
+    assign cand_o[v].bank      = cand_entry[v].slot[0];
   end
 
   logic [NumVcs-1:0] allocated_next;
@@ -220,10 +267,10 @@ module cj_input_port #(
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       logic va_here;
-      logic tail_leaves;
+      logic head_leaves;
       va_here = va_grant_i.valid && (va_grant_i.vc == VcWidth'(v));
-      tail_leaves = sa_grant_i.valid && (sa_grant_i.vc == VcWidth'(v)) && front[v].info.tail;
-      allocated_next[v] = (allocated_q[v] || va_here) && !tail_leaves;
+      head_leaves = sa_grant_i.valid && (sa_grant_i.vc == VcWidth'(v)) && front[v].info.head;
+      allocated_next[v] = (allocated_q[v] || va_here) && !head_leaves;
     end
   end
 
@@ -236,10 +283,6 @@ module cj_input_port #(
   end
 
   // Buffer read
-  entry_t granted;
-
-  assign granted = front[sa_grant_i.vc];
-
   // Head counts per VC by stamp epoch
   logic [NumVcs-1:0] stale_front;
 
@@ -494,11 +537,27 @@ module cj_input_port #(
   endclocking
   default disable iff (!rst_ni);
 
-  // Flits held against upstream credits, for the buffer rule
+  // Upstream credit counts, drawn whole at each head, for the buffer rule
+  function automatic logic [1:0] head_length(logic [FlitWidth-1:0] data);
+    /* verilator lint_off UNUSEDSIGNAL */  // only the length of the arriving head is counted
+    head_t head;
+    /* verilator lint_on UNUSEDSIGNAL */
+    head = head_t'(data);
+    return head.length;
+  endfunction
+
+  localparam int unsigned PoolFlits = Depth - MaxPacketFlits * NumVcs;
+
+  logic [         1:0]                 arrival_length;
   logic [  NumVcs-1:0][  OccWidth-1:0] held_q;
-  logic [OccWidth-1:0]                 pool_used;
-  logic [         1:0][  OccWidth-1:0] class_used;
+  logic [  NumVcs-1:0][  OccWidth-1:0] held_after;
+  logic [OccWidth+2:0]                 pool_after;
+  logic [         1:0][  OccWidth+2:0] class_after;
   logic [         1:0][CountWidth-1:0] class_cap;
+  logic                                arrival_class;
+
+  assign arrival_length = head_length(rx_flit_i.data);
+  assign arrival_class  = class_of_vc(rx_flit_i.vc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -507,20 +566,24 @@ module cj_input_port #(
       held_q <= '0;
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
-        held_q[v] <= held_q[v] + OccWidth'(accept && (rx_flit_i.vc == VcWidth'(v)))
+        held_q[v] <= held_q[v]
+            + ((accept && rx_flit_i.head && rx_flit_i.vc == VcWidth'(v))
+               ? OccWidth'(arrival_length) : '0)
             - OccWidth'(credit_any && credit_grant[v]);
       end
     end
   end
 
   always_comb begin
-    pool_used  = '0;
-    class_used = '0;
+    held_after = held_q;
+    pool_after = '0;
+    class_after = '0;
+    held_after[rx_flit_i.vc] = held_q[rx_flit_i.vc] + OccWidth'(arrival_length);
     for (int v = 0; v < NumVcs; v++) begin
-      if (held_q[v] > OccWidth'(1)) begin
-        pool_used = pool_used + held_q[v] - OccWidth'(1);
-        class_used[class_of_vc(VcWidth'(v))] = class_used[class_of_vc(VcWidth'(v))] + held_q[v] -
-            OccWidth'(1);
+      if (held_after[v] > OccWidth'(MaxPacketFlits)) begin
+        pool_after = pool_after + (OccWidth + 3)'(held_after[v] - OccWidth'(MaxPacketFlits));
+        class_after[class_of_vc(VcWidth'(v))] = class_after[class_of_vc(VcWidth'(v))] +
+            (OccWidth + 3)'(held_after[v] - OccWidth'(MaxPacketFlits));
       end
     end
     class_cap = (cfg_i.port[PortIndex].role == RoleGlobal) ? cfg_i.class_cap_global
@@ -528,13 +591,8 @@ module cj_input_port #(
   end
 
   a_credit_rule :
-  assert property (accept |-> held_q[rx_flit_i.vc] == '0
-      || (32'(pool_used) < Depth - NumVcs
-          && 32'(class_used[class_of_vc(
-      rx_flit_i.vc
-  )]) < 32'(class_cap[class_of_vc(
-      rx_flit_i.vc
-  )])));
+  assert property (accept && rx_flit_i.head |-> 32'(pool_after) <= PoolFlits
+      && 32'(class_after[arrival_class]) <= 32'(class_cap[arrival_class]));
   a_slot_available :
   assert property (keep |-> bank_ready[rx_bank]);
   a_link_up_when_empty :
@@ -547,9 +605,23 @@ module cj_input_port #(
   a_sa_grant_head_allocated :
   assert property (sa_grant_i.valid && front[sa_grant_i.vc].info.head
       |-> allocated_q[sa_grant_i.vc] || (va_grant_i.valid && va_grant_i.vc == sa_grant_i.vc));
-  a_va_grant_head :
-  assert property (va_grant_i.valid |-> front_valid[va_grant_i.vc]
-      && front[va_grant_i.vc].info.head && !allocated_q[va_grant_i.vc]);
+  a_va_grant_cand :
+  assert property (va_grant_i.valid |-> cand_o[va_grant_i.vc].valid && !allocated_q[va_grant_i.vc]);
+  a_head_outside_send :
+  assert property (sa_grant_i.valid |-> granted.info.head == !send_active_q);
+  a_body_of_send :
+  assert property (sa_grant_i.valid && send_active_q |-> sa_grant_i.vc == send_vc_q
+      && granted.info.tail == (send_left_q == 2'd1));
+  a_head_tail_length :
+  assert property (sa_grant_i.valid && granted.info.head |-> granted.info.length != '0
+      && granted.info.tail == (granted.info.length == 2'd1));
+  a_send_left_range :
+  assert property (send_active_q |-> send_left_q != '0 && 32'(send_left_q) < MaxPacketFlits);
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_cand_assert
+    a_cand_head :
+    assert property (cand_present[v] |-> cand_entry[v].info.head);
+  end
   a_avoid_obeyed :
   assert property (avoid_valid_o && sa_grant_i.valid && !front[sa_grant_i.vc].synthetic
       |-> front[sa_grant_i.vc].slot[0] != avoid_bank_o);

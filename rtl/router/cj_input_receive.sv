@@ -1,8 +1,8 @@
 // Receive stage of a router input port: the receive register and what is decided for its flit.
 // We pick the flit's bank as it arrives, and in the next cycle decode the head, decide a drop,
 // run the progressive re-evaluation and stamp the head before the buffer write. Per VC we keep
-// the port, rank and class step of the open packet for its body flits, and we queue a poisoned
-// tail for every packet that the link cuts.
+// the port, rank and class step of the open packet for its body flits and the flits it still
+// owes, and when the link cuts a packet we complete it with that many poisoned filler flits.
 //
 // The age rank offered to the allocators is the saturated leading-one class of the
 // head's arrival age: 0 for age 0, else min(15, floor(log2(age)) + 1).
@@ -19,6 +19,7 @@ module cj_input_receive #(
     input  logic                                          link_up_i,
     input  logic                 [cj_pkg::StampWidth-1:0] time_i,
     input  cj_pkg::flit_t                                 rx_flit_i,
+    input  logic                 [     Cfg.num_ports-1:0] port_down_i,
     input  logic                 [                   1:0] bank_ready_next_i,
     /* verilator lint_off UNUSEDSIGNAL */  // terminal and loopback ports never re-evaluate
     input  cj_pkg::ugal_table_t                           reeval_i,
@@ -111,28 +112,32 @@ module cj_input_receive #(
   assign bank_o         = rx_bank_q;
 
   // Head decode and drop decision
-  head_t                             rx_head_fields;
-  role_e                             rx_role;
-  logic                              dst_invalid;
-  logic                              head_drop;
-  logic                              drop_flit;
-  info_t                             rx_info;
+  head_t                                   rx_head_fields;
+  role_e                                   rx_role;
+  logic                                    dst_invalid;
+  logic                                    head_drop;
+  logic                                    drop_flit;
+  info_t                                   rx_info;
+  logic  [2**PortWidth-1:0]                port_down;
+  logic                                    rx_port_down;
 
-  logic  [NumVcs-1:0]                rx_open_q;
-  logic  [NumVcs-1:0]                rx_drop_q;
-  logic  [NumVcs-1:0][PortWidth-1:0] rx_port_q;
-  logic  [NumVcs-1:0][RankWidth-1:0] rx_rank_q;
-  logic  [NumVcs-1:0]                rx_up_q;
+  logic  [      NumVcs-1:0][          1:0] rx_left_q;
+  logic  [      NumVcs-1:0]                rx_drop_q;
+  logic  [      NumVcs-1:0][PortWidth-1:0] rx_port_q;
+  logic  [      NumVcs-1:0][RankWidth-1:0] rx_rank_q;
+  logic  [      NumVcs-1:0]                rx_up_q;
 
   assign rx_head_fields = head_t'(rx_data_q);
   assign rx_role = cfg_i.port[rx_head_fields.lookahead].role;
+  assign rx_port_down = port_down[rx_head_fields.lookahead];
 
   // Same destination check as route computation, which answers too late for cycle 3
   assign dst_invalid = ((GroupWidth + 1)'(rx_head_fields.dst.group) >= cfg_i.num_groups)
       || ((RouterWidth + 1)'(rx_head_fields.dst.router) >= cfg_i.num_routers)
       || (rx_head_fields.dst.term >= TermWidth'(NumClusterTerms)
           && rx_head_fields.dst.term != LoopTerm);
-  assign head_drop = (rx_role == RoleDisabled) || dst_invalid;
+  assign port_down = (2 ** PortWidth)'(port_down_i);
+  assign head_drop = (rx_role == RoleDisabled) || rx_port_down || dst_invalid;
   assign drop_flit = rx_valid_q && (rx_head_q ? head_drop : rx_drop_q[rx_vc_q]);
 
   assign keep_o = rx_valid_q && !drop_flit;
@@ -191,6 +196,7 @@ module cj_input_receive #(
     rx_info.head   = rx_head_q;
     rx_info.tail   = rx_tail_q;
     rx_info.poison = rx_poison_q;
+    rx_info.length = rx_head_q ? rx_head_fields.length : '0;
     if (rx_head_q) begin
       rx_info.port = rx_port;
       rx_info.rank = age_rank(rx_head_fields.age);
@@ -225,20 +231,26 @@ module cj_input_receive #(
   assign progressive_o = progressive_q;
 
   // Packet state per VC
-  logic              link_up_q;
-  logic              link_fall;
-  logic [NumVcs-1:0] rx_open_next;
-  logic [NumVcs-1:0] rx_drop_next;
-  logic [NumVcs-1:0] poison_pending_q;
+  logic                   link_up_q;
+  logic                   link_fall;
+  logic [NumVcs-1:0][1:0] rx_left_next;
+  logic [NumVcs-1:0]      rx_drop_next;
+  logic [NumVcs-1:0][1:0] filler_left_q;
 
   assign link_fall = link_up_q && !link_up_i;
   assign link_changed_o = link_up_i != link_up_q;
 
   always_comb begin
-    rx_open_next = rx_open_q;
+    rx_left_next = rx_left_q;
     rx_drop_next = rx_drop_q;
     if (rx_valid_q) begin
-      rx_open_next[rx_vc_q] = !rx_tail_q;
+      if (rx_tail_q) begin
+        rx_left_next[rx_vc_q] = '0;
+      end else if (rx_head_q) begin
+        rx_left_next[rx_vc_q] = rx_head_fields.length - 2'd1;
+      end else begin
+        rx_left_next[rx_vc_q] = rx_left_q[rx_vc_q] - 2'd1;
+      end
       if (rx_head_q) begin
         rx_drop_next[rx_vc_q] = head_drop;
       end
@@ -247,20 +259,24 @@ module cj_input_receive #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_up_q        <= 1'b0;
-      rx_open_q        <= '0;
-      rx_drop_q        <= '0;
-      poison_pending_q <= '0;
+      link_up_q     <= 1'b0;
+      rx_left_q     <= '0;
+      rx_drop_q     <= '0;
+      filler_left_q <= '0;
     end else begin
       link_up_q <= link_up_i;
       if (link_fall) begin
-        rx_open_q        <= '0;
-        rx_drop_q        <= '0;
-        poison_pending_q <= rx_open_next & ~rx_drop_next;
+        rx_left_q <= '0;
+        rx_drop_q <= '0;
+        for (int v = 0; v < NumVcs; v++) begin
+          filler_left_q[v] <= rx_drop_next[v] ? 2'd0 : rx_left_next[v];
+        end
       end else begin
-        rx_open_q        <= rx_open_next;
-        rx_drop_q        <= rx_drop_next;
-        poison_pending_q <= poison_pending_q & ~synthetic_done_i;
+        rx_left_q <= rx_left_next;
+        rx_drop_q <= rx_drop_next;
+        for (int v = 0; v < NumVcs; v++) begin
+          filler_left_q[v] <= filler_left_q[v] - 2'(synthetic_done_i[v]);
+        end
       end
     end
   end
@@ -273,14 +289,14 @@ module cj_input_receive #(
     end
   end
 
-  assign poison_pending_o = poison_pending_q;
-
-  // A cut packet ends with a zero-data poisoned tail that takes no slot
+  // Zero-data poisoned fillers take no slot, and the last one is the tail
   for (genvar v = 0; v < NumVcs; v++) begin : g_synthetic
+    assign poison_pending_o[v] = filler_left_q[v] != '0;
     assign synthetic_info_o[v] = '{
             head: 1'b0,
-            tail: 1'b1,
+            tail: filler_left_q[v] == 2'd1,
             poison: 1'b1,
+            length: 2'd0,
             port: rx_port_q[v],
             rank: rx_rank_q[v],
             up: rx_up_q[v]
@@ -295,6 +311,15 @@ module cj_input_receive #(
   // Arrival checks
   a_rx_vc_in_range :
   assert property (accept |-> 32'(rx_flit_i.vc) < NumVcs);
+  a_head_length :
+  assert property (rx_valid_q && rx_head_q |-> rx_head_fields.length != '0);
+  a_tail_at_length :
+  assert property (rx_valid_q |-> rx_tail_q == (rx_head_q ? rx_head_fields.length == 2'd1
+      : rx_left_q[rx_vc_q] == 2'd1));
+  a_body_in_packet :
+  assert property (rx_valid_q && !rx_head_q |-> rx_left_q[rx_vc_q] != '0);
+  a_filler_after_fall :
+  assert property (synthetic_done_i != '0 |-> !link_up_q);
   a_class_kept :
   assert property (keep_o && rx_head_q && rx_info.up |-> 32'(rx_vc_q) % VcsPerClass != VcsPerClass - 1);
 `endif

@@ -10,9 +10,15 @@ module input_env #(
   import cj_route_model_pkg::*;
 
   localparam int unsigned NumVcs = Cfg.num_vcs;
+  localparam int unsigned NumPorts = Cfg.num_ports;
   localparam int unsigned Depth = port_depth(Cfg, PortIndex);
   localparam int unsigned NumGroups = 9;
   localparam int unsigned NumRouters = 4;
+
+  // Entries a VC holds in flops before its flits go to the linked list. While a VC has
+  // spilled, its candidate may show up later than the model's, never earlier.
+  localparam int Window = 4;
+  localparam int LagBound = 40;
 
   logic                         rst_n;
   router_cfg_t                  cfg;
@@ -20,7 +26,9 @@ module input_env #(
   logic        [StampWidth-1:0] time_now;
   flit_t                        rx_flit;
   credit_t                      rx_credit;
+  logic        [  NumPorts-1:0] port_down;
   vc_cand_t    [    NumVcs-1:0] cand;
+  send_t                        send;
   logic                         avoid_valid;
   logic                         avoid_bank;
   in_grant_t                    va_grant;
@@ -43,7 +51,9 @@ module input_env #(
       .time_i         (time_now),
       .rx_flit_i      (rx_flit),
       .rx_credit_o    (rx_credit),
+      .port_down_i    (port_down),
       .cand_o         (cand),
+      .send_o         (send),
       .avoid_valid_o  (avoid_valid),
       .avoid_bank_o   (avoid_bank),
       .va_grant_i     (va_grant),
@@ -55,16 +65,19 @@ module input_env #(
       .conflict_o     (conflict),
       .empty_o        (empty),
       .reeval_i       ('0),
-      .progressive_o  ()
+      .progressive_o  (),
+      .active_o       ()
   );
 
   // Expected flit as the model queues it
   typedef struct {
+    int unsigned          id;
     bit                   head;
     bit                   tail;
     bit                   poison;
-    bit                   synthetic;
+    bit                   filler;
     logic [FlitWidth-1:0] data;
+    int                   length;
     int                   port;
     int                   rank;
     bit                   up;
@@ -78,55 +91,82 @@ module input_env #(
   } out_rec_t;
 
   cj_route_model                 model;
-  flit_rec_t                     queue           [NumVcs] [$];
-  out_rec_t                      outputs         [     $];
-  bit                            allocated       [NumVcs];
+  flit_rec_t                     queue             [NumVcs] [$];
+  out_rec_t                      outputs           [     $];
+  bit                            allocated         [NumVcs];
+  bit                            spilled           [NumVcs];
+  int unsigned                   next_id;
   int unsigned                   cycle;
   int unsigned                   errors;
   int unsigned                   checks;
 
-  // Receive-side packet state of the model
-  bit                            rx_open         [NumVcs];
-  bit                            rx_dropping     [NumVcs];
-  int                            rx_port         [NumVcs];
-  int                            rx_rank         [NumVcs];
-  bit                            rx_up           [NumVcs];
+  // Packet in progress at the switch
+  bit                            send_active;
+  int                            send_vc;
+  int                            send_left;
 
-  // Sender state
-  int                            used            [NumVcs];
-  int                            left            [NumVcs];
-  logic          [FlitWidth-1:0] pending_head    [NumVcs];
-  bit                            send_head       [NumVcs];
-  int                            outstanding     [NumVcs];
+  // Receive side
+  bit                            rx_dropping       [NumVcs];
+  int                            rx_left           [NumVcs];
+  int                            rx_port           [NumVcs];
+  int                            rx_rank           [NumVcs];
+  bit                            rx_up             [NumVcs];
+  logic          [ NumPorts-1:0] down_next;
+
+  // Link sender: one packet open at a time, credits drawn whole at the head
+  int                            used              [NumVcs];
+  bit                            pending_valid     [NumVcs];
+  logic          [FlitWidth-1:0] pending_head      [NumVcs];
+  int                            pending_length    [NumVcs];
+  int                            open_vc;
+  int                            open_left;
+  int                            outstanding       [NumVcs];
+  int                            creditable        [NumVcs];
 
   // Statistics
-  int unsigned                   drops_expected;
   int unsigned                   drops_seen;
+  int unsigned                   drops_down;
   int unsigned                   flits_in;
   int unsigned                   flits_out;
-  int unsigned                   poisoned_out;
+  int unsigned                   fillers_out;
   int unsigned                   credits_seen;
   int unsigned                   conflicts;
   int unsigned                   avoids;
-  int unsigned                   tail_followups;
+  int unsigned                   back_to_back;
+  int unsigned                   cut_cases         [     3] [2];
 
   // Phase knobs
   int                            send_percent;
   int                            va_percent;
   int                            sa_percent;
-  bit                            stalled         [NumVcs];
+  int                            down_percent;
+  bit                            stalled           [NumVcs];
   int                            bad_percent;
+  int                            only_vc;
+  int                            only_length;
+  int                            flit_budget;
   bit                            finish_only;
-  bit                            no_wait;
+  bit                            link_next;
+
+  // The driver process is the only caller of step, so that the testbench stays small
+  // after Verilator inlines its tasks. Scenarios set knobs and wait for cycles.
+  bit                            running = 0;
+  bit                            reset_pending = 0;
+  int                            reset_cycles = 0;
+  event                          stepped;
+  event                          reset_done;
+
+  // Last cycle's arrival, for the drop and head reports
   bit                            last_valid;
   bit                            last_head;
   bit                            last_drop;
   logic          [PortWidth-1:0] last_port;
 
-  // Previous cycle's view for the grant follow-up check
-  bit                            granted_prev;
-  int                            granted_vc_prev;
-  vc_cand_t                      cand_prev       [NumVcs];
+  // Candidate identity shown last cycle, and the cycle of the last tail per VC
+  longint                        shown_id          [NumVcs];
+  int                            lag               [NumVcs];
+  int unsigned                   tail_cycle        [NumVcs];
+  int unsigned                   pop_log           [     $];
 
   task automatic check(input bit condition, input string what);
     checks++;
@@ -177,30 +217,33 @@ module input_env #(
     c.port[24].neighbour = LinkWidth'(2 * router + 1);
     c.port[31].role = RoleLoopback;
     c.port[PortIndex].role = (PortIndex >= 23 && PortIndex <= 30) ? RoleGlobal : RoleLocal;
+    // Reset caps: three quarters of the shared pool
     for (int k = 0; k < 2; k++) begin
-      c.class_cap_local[k]  = CountWidth'((Depth - NumVcs) * 3 / 4);
-      c.class_cap_global[k] = CountWidth'((Depth - NumVcs) * 3 / 4);
+      c.class_cap_local[k]  = CountWidth'((64 - 18) * 3 / 4);
+      c.class_cap_global[k] = CountWidth'((512 - 18) * 3 / 4);
     end
     return c;
   endfunction
 
-  // Credit rule of the upstream credit manager
-  function automatic bit can_send(int vc);
+  // Link rule: the head of an L-flit packet goes only if, with all L flits drawn, the
+  // pool and the class stay within their limits (3 flits reserved per VC)
+  function automatic bit can_send(int vc, int length);
+    int after[NumVcs];
     int pool;
     int class_pool;
     int cap;
-    if (used[vc] == 0) return 1;
     pool = 0;
     class_pool = 0;
+    for (int v = 0; v < NumVcs; v++) after[v] = used[v] + ((v == vc) ? length : 0);
     for (int v = 0; v < NumVcs; v++) begin
-      if (used[v] > 1) begin
-        pool += used[v] - 1;
-        if ((v >= 3) == (vc >= 3)) class_pool += used[v] - 1;
+      if (after[v] > 3) begin
+        pool += after[v] - 3;
+        if ((v >= 3) == (vc >= 3)) class_pool += after[v] - 3;
       end
     end
     cap = (role_of(PortIndex) == RoleGlobal) ? int'(cfg.class_cap_global[vc>=3]) :
         int'(cfg.class_cap_local[vc>=3]);
-    return pool < int'(Depth - NumVcs) && class_pool < cap;
+    return pool <= int'(Depth) - 18 && class_pool <= cap;
   endfunction
 
   // New packet on a VC: kind from its class, lookahead mostly to live ports
@@ -208,15 +251,17 @@ module input_env #(
     head_t head;
     int    ports[$];
     int    port;
+    int    length;
     for (int unsigned i = 0; i < FlitWidth; i += 32) pending_head[vc][i+:32] = $urandom();
     head = head_t'(pending_head[vc]);
     head.kind = kind_e'({vc >= 3, 1'($urandom_range(1))});
     case (head.kind)
-      KindReadReq, KindWriteResp: left[vc] = 1;
-      KindWriteReq: left[vc] = 2 + $urandom_range(1);
-      default: left[vc] = 3;
+      KindReadReq, KindWriteResp: length = 1;
+      KindWriteReq: length = 2 + $urandom_range(1);
+      default: length = 3;
     endcase
-    head.length = 2'(left[vc]);
+    if (only_length > 0) length = only_length;
+    head.length = 2'(length);
     head.dst.group = GroupWidth'($urandom_range(NumGroups - 1));
     head.dst.router = RouterWidth'($urandom_range(NumRouters - 1));
     head.dst.term = TermWidth'($urandom_range(7));
@@ -239,47 +284,60 @@ module input_env #(
     end
     head.lookahead = PortWidth'(port);
     pending_head[vc] = FlitWidth'(head);
-    send_head[vc] = 1;
+    pending_length[vc] = length;
+    pending_valid[vc] = 1;
   endfunction
 
-  // The front flit was offered last cycle, as front or as the second of a granted VC
-  function automatic bit shown_before(int vc);
-    if (granted_prev && granted_vc_prev == vc) return cand_prev[vc].second_valid;
-    return cand_prev[vc].valid;
+  // Queue a flit on a VC, noting when the VC may have spilled into the list
+  function automatic void enqueue(int vc, flit_rec_t rec);
+    if (queue[vc].size() >= Window) spilled[vc] = 1;
+    rec.id = next_id++;
+    queue[vc].push_back(rec);
   endfunction
 
   // Model of the receive side for an accepted flit
-  function automatic void accept(flit_t flit, int unsigned pins);
+  task automatic accept(flit_t flit, int unsigned pins);
     flit_rec_t rec;
     head_t     head;
     int        vc;
-    bit        head_drop;
     vc = int'(flit.vc);
     flits_in++;
     outstanding[vc]++;
     if (flit.head) begin
+      bit disabled;
+      bit bad_dst;
+      bit down;
       head = head_t'(flit.data);
-      head_drop = role_of(int'(head.lookahead)) == RoleDisabled ||
-          model.compute(0, 0, head.dst, head.route).drop;
-      rx_dropping[vc] = head_drop;
+      disabled = role_of(int'(head.lookahead)) == RoleDisabled;
+      bad_dst = model.compute(0, 0, head.dst, head.route).drop;
+      down = int'(head.lookahead) < NumPorts && down_next[head.lookahead];
+      rx_dropping[vc] = disabled || bad_dst || down;
+      if (down && !disabled && !bad_dst) drops_down++;
+      rx_left[vc] = int'(head.length) - 1;
       rx_port[vc] = int'(head.lookahead);
       rx_rank[vc] = expected_rank(int'(head.age));
-      rx_up[vc] = role_of(int'(head.lookahead)) == RoleGlobal;
-      if (head_drop) drops_expected++;
+      rx_up[vc]   = role_of(int'(head.lookahead)) == RoleGlobal;
+      rec.length  = int'(head.length);
+    end else begin
+      rx_left[vc]--;
+      rec.length = 0;
     end
-    rx_open[vc] = !flit.tail;
-    if (rx_dropping[vc]) return;
+    check(flit.tail == (rx_left[vc] == 0), "sender broke the packet length");
+    if (rx_dropping[vc]) begin
+      creditable[vc]++;
+      return;
+    end
     rec.head = flit.head;
     rec.tail = flit.tail;
     rec.poison = flit.poison;
-    rec.synthetic = 0;
+    rec.filler = 0;
     rec.data = flit.data;
     rec.port = rx_port[vc];
     rec.rank = rx_rank[vc];
     rec.up = rx_up[vc];
     rec.pins = pins;
-    queue[vc].push_back(rec);
-  endfunction
+    enqueue(vc, rec);
+  endtask
 
   // Expected row output of a flit
   function automatic flit_t expected_out(flit_rec_t rec, int vc);
@@ -291,7 +349,7 @@ module input_env #(
     flit.tail = rec.tail;
     flit.poison = rec.poison;
     flit.vc = VcWidth'(vc + int'(rec.up));
-    flit.data = rec.synthetic ? '0 : rec.data;
+    flit.data = rec.filler ? '0 : rec.data;
     if (rec.head) begin
       head = head_t'(rec.data);
       head.stamp = StampWidth'(rec.pins + 1);
@@ -321,72 +379,248 @@ module input_env #(
     return got_head == want_head;
   endfunction
 
+  // Queue position of a VC's next head that has not left: behind the open packet's flits
+  function automatic int cand_position(int vc);
+    return (send_active && send_vc == vc) ? send_left : 0;
+  endfunction
+
+  function automatic bit visible(int vc, int position);
+    return queue[vc].size() > position && queue[vc][position].pins + 2 <= cycle;
+  endfunction
+
   task automatic reset_model();
     for (int v = 0; v < NumVcs; v++) begin
       queue[v].delete();
       allocated[v] = 0;
-      rx_open[v] = 0;
+      spilled[v] = 0;
+      rx_left[v] = 0;
       rx_dropping[v] = 0;
       used[v] = 0;
-      left[v] = 0;
+      pending_valid[v] = 0;
       outstanding[v] = 0;
-      cand_prev[v] = '0;
+      creditable[v] = 0;
+      shown_id[v] = -1;
+      lag[v] = 0;
+      tail_cycle[v] = 0;
     end
     outputs.delete();
-    granted_prev = 0;
+    send_active = 0;
+    open_vc = -1;
+    open_left = 0;
   endtask
 
   task automatic do_reset(input int cycles, input bit link);
-    rst_n = 1'b0;
-    rx_flit = '0;
-    va_grant = '0;
-    sa_grant = '0;
-    link_up = link;
-    reset_model();
-    last_valid = 0;
-    repeat (cycles) @(negedge clk_i);
-    rst_n   = 1'b1;
-    // The next step drives in this same half cycle, so the first edge after reset
-    // already sees an access
-    no_wait = 1;
+    reset_cycles = cycles;
+    link_next = link;
+    reset_pending = 1;
+    @(reset_done);
   endtask
 
-  // Link falls: open packets that are being kept get a poisoned tail
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(stepped);
+  endtask
+
+  // Reset, then one step per cycle. The first step after reset drives in the half cycle
+  // of the release, so the first edge after reset already sees an access.
+  initial begin : driver
+    forever begin
+      @(negedge clk_i);
+      if (reset_pending) begin
+        rst_n = 1'b0;
+        rx_flit = '0;
+        va_grant = '0;
+        sa_grant = '0;
+        port_down = '0;
+        down_next = '0;
+        link_up = link_next;
+        reset_model();
+        last_valid = 0;
+        repeat (reset_cycles) @(negedge clk_i);
+        rst_n = 1'b1;
+        reset_pending = 0;
+        running = 1;
+        ->reset_done;
+      end
+      if (running) begin
+        step();
+        ->stepped;
+      end
+    end
+  end
+
+  // Link falls: a kept packet that is missing flits is completed with fillers, which the
+  // port adds one per cycle from the next cycle on
   function automatic void link_fall();
     flit_rec_t rec;
     for (int v = 0; v < NumVcs; v++) begin
-      if (rx_open[v] && !rx_dropping[v]) begin
-        rec.head = 0;
-        rec.tail = 1;
-        rec.poison = 1;
-        rec.synthetic = 1;
-        rec.data = '0;
-        rec.port = rx_port[v];
-        rec.rank = rx_rank[v];
-        rec.up = rx_up[v];
-        rec.pins = cycle;
-        queue[v].push_back(rec);
+      if (rx_left[v] > 0 && !rx_dropping[v]) begin
+        cut_cases[rx_left[v]][queue[v].size()>0]++;
+        for (int k = 0; k < rx_left[v]; k++) begin
+          rec.head = 0;
+          rec.tail = k == rx_left[v] - 1;
+          rec.poison = 1;
+          rec.filler = 1;
+          rec.data = '0;
+          rec.length = 0;
+          rec.port = rx_port[v];
+          rec.rank = rx_rank[v];
+          rec.up = rx_up[v];
+          rec.pins = cycle + k;
+          enqueue(v, rec);
+        end
       end
-      rx_open[v] = 0;
+      rx_left[v] = 0;
       rx_dropping[v] = 0;
       used[v] = 0;
-      left[v] = 0;
       outstanding[v] = 0;
+      creditable[v] = 0;
     end
+    open_vc   = -1;
+    open_left = 0;
+  endfunction
+
+  // Sender: the open packet's next flit, else a head that the credit rule allows
+  function automatic void send_flit();
+    int candidates[$];
+    int vc;
+    if (flit_budget == 0) return;
+    if (open_vc >= 0) begin
+      vc = open_vc;
+      rx_flit.head = 0;
+      for (int unsigned i = 0; i < FlitWidth; i += 32) rx_flit.data[i+:32] = $urandom();
+      open_left--;
+      if (open_left == 0) open_vc = -1;
+    end else begin
+      if (finish_only) return;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (only_vc >= 0 && v != only_vc) continue;
+        if (!pending_valid[v]) new_packet(v);
+        if (can_send(v, pending_length[v])) candidates.push_back(v);
+      end
+      if (candidates.size() == 0) return;
+      vc = candidates[$urandom_range(candidates.size()-1)];
+      rx_flit.head = 1;
+      rx_flit.data = pending_head[vc];
+      pending_valid[vc] = 0;
+      used[vc] += pending_length[vc];
+      open_left = pending_length[vc] - 1;
+      open_vc   = open_left > 0 ? vc : -1;
+    end
+    rx_flit.valid = 1;
+    rx_flit.vc = VcWidth'(vc);
+    rx_flit.tail = open_vc < 0;
+    rx_flit.poison = $urandom_range(49) == 0;
+    if (flit_budget > 0) flit_budget--;
+  endfunction
+
+  // Compare the candidate of one VC with the model
+  task automatic check_cand(int vc);
+    int        position;
+    bit        ready;
+    flit_rec_t rec;
+    position = cand_position(vc);
+    ready = visible(vc, position);
+    if (ready) rec = queue[vc][position];
+    if (!spilled[vc]) begin
+      check(cand[vc].valid == ready, $sformatf(
+            "VC %0d candidate valid %0d, model %0d at position %0d",
+            vc,
+            cand[vc].valid,
+            ready,
+            position
+            ));
+    end else begin
+      check(!cand[vc].valid || ready, $sformatf(
+            "VC %0d candidate valid before its head is visible (position %0d)", vc, position));
+      lag[vc] = (ready && !cand[vc].valid) ? lag[vc] + 1 : 0;
+      check(lag[vc] <= LagBound, $sformatf("VC %0d candidate late by %0d cycles", vc, lag[vc]));
+    end
+    if (cand[vc].valid && ready) begin
+      check(rec.head, $sformatf("VC %0d model candidate is not a head", vc));
+      check(
+          int'(cand[vc].length) == rec.length && int'(cand[vc].port) == rec.port
+            && int'(cand[vc].out_vc) == vc + int'(rec.up) && int'(cand[vc].rank) == rec.rank,
+          $sformatf(
+          "VC %0d candidate length %0d port %0d out_vc %0d rank %0d, model %0d %0d %0d %0d",
+          vc,
+          cand[vc].length,
+          cand[vc].port,
+          cand[vc].out_vc,
+          cand[vc].rank,
+          rec.length,
+          rec.port,
+          vc + int'(rec.up),
+          rec.rank
+          ));
+      check(cand[vc].allocated == allocated[vc], $sformatf(
+            "VC %0d allocated %0d, model %0d", vc, cand[vc].allocated, allocated[vc]));
+    end
+  endtask
+
+  // Compare the send state with the model
+  task automatic check_send();
+    bit ready;
+    check(send.active == send_active, $sformatf(
+          "send active %0d, model %0d", send.active, send_active));
+    if (!(send.active && send_active)) return;
+    check(int'(send.vc) == send_vc, $sformatf("send VC %0d, model %0d", send.vc, send_vc));
+    ready = visible(send_vc, 0);
+    if (!spilled[send_vc]) begin
+      check(send.flit_valid == ready, $sformatf(
+            "send flit valid %0d, model %0d", send.flit_valid, ready));
+    end else begin
+      check(!send.flit_valid || ready, "send flit valid before it is visible");
+    end
+    if (send.flit_valid && ready) begin
+      check(send.flit_tail == queue[send_vc][0].tail, $sformatf(
+            "send flit tail %0d, model %0d", send.flit_tail, queue[send_vc][0].tail));
+    end
+  endtask
+
+  // Pop the front flit of a VC in the model
+  function automatic void pop(int vc);
+    out_rec_t rec;
+    rec.flit = queue[vc].pop_front();
+    rec.vc   = vc;
+    rec.due  = cycle + 2;
+    outputs.push_back(rec);
+    pop_log.push_back(cycle);
+    if (!rec.flit.filler) creditable[vc]++;
+    if (rec.flit.head) begin
+      allocated[vc] = 0;
+      if (tail_cycle[vc] + 1 == cycle && cycle > 1) back_to_back++;
+      if (rec.flit.length > 1) begin
+        send_active = 1;
+        send_vc = vc;
+        send_left = rec.flit.length - 1;
+      end
+    end else begin
+      send_left--;
+    end
+    if (rec.flit.tail) begin
+      send_active = 0;
+      tail_cycle[vc] = cycle;
+    end
+    if (queue[vc].size() == 0) spilled[vc] = 0;
   endfunction
 
   // One clock cycle: check outputs, drive the link, then act as the allocator
-  task automatic step(input bit link_next);
+  task automatic step();
     int    candidates[$];
-    int    vc;
     int    va_vc;
     int    sa_vc;
     flit_t want;
 
-    if (!no_wait) @(negedge clk_i);
-    no_wait = 0;
     cycle++;
-    time_now = StampWidth'(cycle);
+    time_now  = StampWidth'(cycle);
+
+    // Down ports change between cycles, as the router's guard registers them
+    port_down = down_next;
+    if ($urandom_range(199) < down_percent) begin
+      int p;
+      p = $urandom_range(NumPorts - 1);
+      if (role_of(p) != RoleDisabled) down_next[p] = !down_next[p];
+    end
 
     // Link and sender
     if (link_up && !link_next) link_fall();
@@ -401,23 +635,7 @@ module input_env #(
         rx_flit.data = {8{$urandom()}};
       end
     end else if ($urandom_range(99) < send_percent) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (can_send(v) && (!finish_only || left[v] != 0)) candidates.push_back(v);
-      end
-      if (candidates.size() > 0) begin
-        vc = candidates[$urandom_range(candidates.size()-1)];
-        if (left[vc] == 0) new_packet(vc);
-        rx_flit.valid = 1;
-        rx_flit.vc = VcWidth'(vc);
-        rx_flit.head = send_head[vc];
-        rx_flit.tail = left[vc] == 1;
-        rx_flit.poison = $urandom_range(49) == 0;
-        if (send_head[vc]) rx_flit.data = pending_head[vc];
-        else for (int unsigned i = 0; i < FlitWidth; i += 32) rx_flit.data[i+:32] = $urandom();
-        send_head[vc] = 0;
-        left[vc]--;
-        used[vc]++;
-      end
+      send_flit();
     end
 
     #1;
@@ -450,20 +668,25 @@ module input_env #(
             want.data
             ));
       flits_out++;
-      if (want.poison && rec.flit.synthetic) poisoned_out++;
+      if (rec.flit.filler) fillers_out++;
     end else begin
       check(!xbar_flit.valid, "row output valid without a grant");
     end
 
-    // Credits, drops and the idle-timer head report for last cycle's arrival
+    // Credits come only for flits that have left the buffer or were dropped
     if (rx_credit.valid) begin
       credits_seen++;
       check(link_up, "credit while the link is down");
+      check(creditable[rx_credit.vc] > 0, $sformatf(
+            "credit for VC %0d before a flit left or was dropped", rx_credit.vc));
       check(outstanding[rx_credit.vc] > 0, $sformatf(
             "credit for VC %0d without a flit", rx_credit.vc));
+      creditable[rx_credit.vc]--;
       outstanding[rx_credit.vc]--;
       used[rx_credit.vc]--;
     end
+
+    // Drops and the idle-timer head report for last cycle's arrival
     check(drop == (last_valid && last_head && last_drop), "drop event mismatch");
     check(
         rx_head_valid == (last_valid && last_head && !last_drop)
@@ -473,7 +696,11 @@ module input_env #(
     if (conflict) conflicts++;
     if (avoid_valid) avoids++;
 
-    // Model the arrival now that the checks of the older one are done
+    // Candidates and send state against the model
+    for (int v = 0; v < NumVcs; v++) check_cand(v);
+    check_send();
+
+    // Model the arrival now that the checks are done
     last_valid = 0;
     if (link_up && rx_flit.valid) begin
       accept(rx_flit, cycle);
@@ -483,72 +710,15 @@ module input_env #(
       last_port  = PortWidth'(rx_port[rx_flit.vc]);
     end
 
-    // Candidates against the model: every flit on the pins two cycles ago is offered
-    for (int v = 0; v < NumVcs; v++) begin
-      bit ready0;
-      bit ready1;
-      ready0 = queue[v].size() > 0 && queue[v][0].pins + 2 <= cycle;
-      ready1 = queue[v].size() > 1 && queue[v][1].pins + 2 <= cycle;
-      check(cand[v].valid == ready0, $sformatf(
-            "VC %0d front valid %0d, model %0d", v, cand[v].valid, ready0));
-      if (cand[v].valid && ready0) begin
-        flit_rec_t f;
-        f = queue[v][0];
-        check(cand[v].head == f.head && cand[v].tail == f.tail, $sformatf(
-              "VC %0d front head/tail %0d/%0d, model %0d/%0d",
-              v,
-              cand[v].head,
-              cand[v].tail,
-              f.head,
-              f.tail
-              ));
-        check(
-            int'(cand[v].port) == f.port && int'(cand[v].out_vc) == v + int'(f.up)
-              && int'(cand[v].rank) == f.rank,
-            $sformatf(
-            "VC %0d front port %0d out_vc %0d rank %0d, model %0d %0d %0d",
-            v,
-            cand[v].port,
-            cand[v].out_vc,
-            cand[v].rank,
-            f.port,
-            v + int'(f.up),
-            f.rank
-            ));
-        check(cand[v].allocated == allocated[v], $sformatf("VC %0d allocated flag", v));
-        check(cand[v].second_valid == (ready1 && !f.tail), $sformatf(
-              "VC %0d second valid %0d, model %0d", v, cand[v].second_valid, ready1 && !f.tail));
-        if (cand[v].second_valid && ready1) begin
-          check(cand[v].second_tail == queue[v][1].tail, $sformatf("VC %0d second tail", v));
-        end
-      end
-    end
-
-    // After a grant the second flit moves to the front with the same bank
-    if (granted_prev && cand_prev[granted_vc_prev].second_valid) begin
-      check(
-          cand[granted_vc_prev].valid
-            && cand[granted_vc_prev].bank == cand_prev[granted_vc_prev].second_bank
-            && cand[granted_vc_prev].tail == cand_prev[granted_vc_prev].second_tail,
-          $sformatf("VC %0d second flit did not move to the front", granted_vc_prev));
-    end
-    if (granted_prev && cand_prev[granted_vc_prev].tail && queue[granted_vc_prev].size() > 0
-        && queue[granted_vc_prev][0].pins + 3 <= cycle) begin
-      tail_followups++;
-    end
-
-    // Allocator stand-in
+    // Allocator stand-in. Both allocators register their input pick, so a head goes only
+    // once the same candidate was shown in the cycle before.
     va_grant = '0;
     sa_grant = '0;
     va_vc = -1;
-    candidates.delete();
+    sa_vc = -1;
     for (int v = 0; v < NumVcs; v++) begin
-      // The allocator registers its input pick, so a head goes one cycle after it shows
-      if (cand[v].valid && cand[v].head && !cand[v].allocated && !stalled[v] && shown_before(
-              v
-          )) begin
+      if (cand[v].valid && !cand[v].allocated && !stalled[v] && shown_before(v))
         candidates.push_back(v);
-      end
     end
     if (candidates.size() > 0 && $urandom_range(99) < va_percent) begin
       va_vc = candidates[$urandom_range(candidates.size()-1)];
@@ -556,73 +726,88 @@ module input_env #(
       va_grant.vc = VcWidth'(va_vc);
     end
     candidates.delete();
-    for (int v = 0; v < NumVcs; v++) begin
-      if (cand[v].valid && !stalled[v] && (!cand[v].head || cand[v].allocated || v == va_vc)
-          && shown_before(
-              v
-          ) && !(avoid_valid && cand[v].bank == avoid_bank)) begin
-        candidates.push_back(v);
+    if (send_active) begin
+      if (send.flit_valid && !(avoid_valid && send.flit_bank == avoid_bank) && $urandom_range(
+              99
+          ) < sa_percent) begin
+        sa_vc = send_vc;
+      end
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (cand[v].valid && (cand[v].allocated || v == va_vc) && !stalled[v] && shown_before(
+                v
+            ) && !(avoid_valid && cand[v].bank == avoid_bank)) begin
+          candidates.push_back(v);
+        end
+      end
+      if (candidates.size() > 0 && $urandom_range(99) < sa_percent) begin
+        sa_vc = candidates[$urandom_range(candidates.size()-1)];
       end
     end
-    sa_vc = -1;
-    if (candidates.size() > 0 && $urandom_range(99) < sa_percent) begin
-      sa_vc = candidates[$urandom_range(candidates.size()-1)];
+    if (sa_vc >= 0) begin
       sa_grant.valid = 1;
       sa_grant.vc = VcWidth'(sa_vc);
     end
 
-    for (int v = 0; v < NumVcs; v++) cand_prev[v] = cand[v];
-    granted_prev = sa_grant.valid;
-    granted_vc_prev = sa_vc;
+    for (int v = 0; v < NumVcs; v++) begin
+      int position;
+      position = cand_position(v);
+      shown_id[v] = (cand[v].valid && queue[v].size() > position) ? longint'(queue[v][position].id)
+          : -1;
+    end
 
     if (va_vc >= 0) allocated[va_vc] = 1;
     if (sa_vc >= 0) begin
-      out_rec_t rec;
       check(queue[sa_vc].size() > 0, "grant of an empty VC");
-      rec.flit = queue[sa_vc].pop_front();
-      rec.vc   = sa_vc;
-      rec.due  = cycle + 2;
-      outputs.push_back(rec);
-      if (rec.flit.tail) allocated[sa_vc] = 0;
+      if (queue[sa_vc].size() > 0) pop(sa_vc);
     end
+
+    // Flits that leave while the link is down are never credited
+    if (!link_up) begin
+      for (int v = 0; v < NumVcs; v++) creditable[v] = 0;
+    end
+  endtask
+
+  function automatic bit shown_before(int vc);
+    int position;
+    position = cand_position(vc);
+    return queue[vc].size() > position && shown_id[vc] == longint'(queue[vc][position].id);
+  endfunction
+
+  task automatic set_knobs(input int send, input int va, input int sa);
+    send_percent = send;
+    va_percent   = va;
+    sa_percent   = sa;
   endtask
 
   // Traffic for a number of cycles with the given knobs
   task automatic run(input int cycles, input int send, input int va, input int sa,
                      input int stall_vc);
-    send_percent = send;
-    va_percent   = va;
-    sa_percent   = sa;
+    set_knobs(send, va, sa);
     for (int v = 0; v < NumVcs; v++) stalled[v] = v == stall_vc;
-    repeat (cycles) step(1'b1);
+    link_next = 1;
+    wait_cycles(cycles);
     for (int v = 0; v < NumVcs; v++) stalled[v] = 0;
   endtask
 
   // Drain with the sender quiet and check that every credit came home
   task automatic drain(input int limit);
     int waited;
-    send_percent = 0;
-    va_percent = 100;
-    sa_percent = 100;
+    set_knobs(100, 100, 100);
     waited = 0;
-    // Finish open packets first
     finish_only = 1;
-    while (waited < limit) begin
-      bit open;
-      open = 0;
-      for (int v = 0; v < NumVcs; v++) if (left[v] != 0) open = 1;
-      if (!open) break;
-      send_percent = 100;
-      step(link_up);
+    link_next = link_up;
+    while (waited < limit && open_vc >= 0) begin
+      wait_cycles(1);
       waited++;
     end
     finish_only  = 0;
     send_percent = 0;
     while (waited < limit && !(empty && outputs.size() == 0)) begin
-      step(link_up);
+      wait_cycles(1);
       waited++;
     end
-    repeat (4) step(link_up);
+    wait_cycles(4);
     check(empty, "port not empty after draining");
     for (int v = 0; v < NumVcs; v++) begin
       check(queue[v].size() == 0, $sformatf("VC %0d still holds %0d flits", v, queue[v].size()));
@@ -631,42 +816,158 @@ module input_env #(
     end
   endtask
 
-  // Link goes down in mid-traffic, drains, and comes back once the port is empty
-  task automatic link_cycle(input int lead_cycles);
-    send_percent = 90;
-    va_percent   = 60;
-    sa_percent   = 60;
-    repeat (lead_cycles) step(1'b1);
-    step(1'b0);
-    for (int i = 0; i < 2000 && !(empty && outputs.size() == 0); i++) step(1'b0);
+  // Link goes down, the port drains, and the link comes back once the port is empty
+  task automatic link_down_and_up();
+    set_knobs(0, 100, 100);
+    link_next = 0;
+    // Fillers are queued from the cycle after the fall
+    wait_cycles(2);
+    for (int i = 0; i < 2000 && !(empty && outputs.size() == 0); i++) wait_cycles(1);
     check(empty, "port not empty while the link is down");
-    repeat (3) step(1'b0);
-    step(1'b1);
+    for (int v = 0; v < NumVcs; v++) begin
+      check(queue[v].size() == 0, $sformatf(
+            "VC %0d holds %0d flits with the link down", v, queue[v].size()));
+    end
+    wait_cycles(3);
+    link_next = 1;
+    wait_cycles(1);
+  endtask
+
+  // Link falls in mid-traffic
+  task automatic link_cycle(input int lead_cycles);
+    set_knobs(90, 60, 60);
+    link_next = 1;
+    wait_cycles(lead_cycles);
+    link_down_and_up();
+  endtask
+
+  // Directed cases send exactly what they ask for, to live ports that stay up
+  int saved_down_percent;
+
+  task automatic directed_begin(input int vc);
+    drain(2000);
+    saved_down_percent = down_percent;
+    down_percent = 0;
+    down_next = '0;
+    bad_percent = 0;
+    only_vc = vc;
+    pending_valid[vc] = 0;
+    wait_cycles(2);
+  endtask
+
+  task automatic directed_end();
+    only_vc = -1;
+    only_length = 0;
+    flit_budget = -1;
+    bad_percent = 5;
+    down_percent = saved_down_percent;
+    for (int v = 0; v < NumVcs; v++) stalled[v] = 0;
+  endtask
+
+  // Packets on one VC, first held back, then released with the allocator always
+  // granting. Each head after the first must leave in the cycle after the tail before it.
+  task automatic burst(input int vc, input int first_length, input int second_length);
+    int unsigned first_pop;
+    directed_begin(vc);
+    for (int v = 0; v < NumVcs; v++) stalled[v] = 1;
+    set_knobs(100, 100, 100);
+    only_length = first_length;
+    pending_valid[vc] = 0;
+    flit_budget = first_length;
+    while (flit_budget > 0) wait_cycles(1);
+    only_length = second_length;
+    pending_valid[vc] = 0;
+    flit_budget = second_length;
+    while (flit_budget > 0) wait_cycles(1);
+    wait_cycles(4);
+    stalled[vc] = 0;
+    pop_log.delete();
+    for (int i = 0; i < 40 && pop_log.size() < first_length + second_length; i++) wait_cycles(1);
+    check(pop_log.size() == first_length + second_length, $sformatf(
+          "burst %0d+%0d on VC %0d: %0d flits left", first_length, second_length, vc, pop_log.size()
+          ));
+    if (pop_log.size() == first_length + second_length) begin
+      first_pop = pop_log[0];
+      for (int i = 1; i < pop_log.size(); i++) begin
+        check(pop_log[i] == first_pop + i, $sformatf(
+              "burst %0d+%0d on VC %0d: flit %0d left in cycle %0d, not %0d",
+              first_length,
+              second_length,
+              vc,
+              i,
+              pop_log[i],
+              first_pop + i
+              ));
+      end
+    end
+    directed_end();
+    drain(2000);
+  endtask
+
+  // Link falls after part of a packet: sent flits of a length-flit packet reach the port,
+  // optionally behind a complete packet, and are either held or granted as they come
+  task automatic cut(input int vc, input int length, input int sent, input bit hold,
+                     input bit behind);
+    directed_begin(vc);
+    for (int v = 0; v < NumVcs; v++) stalled[v] = hold;
+    set_knobs(100, 100, 100);
+    if (behind) begin
+      only_length = 2;
+      pending_valid[vc] = 0;
+      flit_budget = 2;
+      while (flit_budget > 0) wait_cycles(1);
+    end
+    only_length = length;
+    pending_valid[vc] = 0;
+    flit_budget = sent;
+    while (flit_budget > 0) wait_cycles(1);
+    wait_cycles(8);
+    check(open_vc == vc, "cut packet is not open at the sender");
+    check(queue[vc].size() == (hold ? sent + (behind ? 2 : 0) : 0), $sformatf(
+          "cut on VC %0d: %0d flits buffered", vc, queue[vc].size()));
+    directed_end();
+    link_down_and_up();
+  endtask
+
+  task automatic cut_cases_all();
+    cut(1, 3, 1, 1'b0, 1'b0);
+    cut(2, 3, 2, 1'b0, 1'b0);
+    cut(4, 2, 1, 1'b0, 1'b0);
+    cut(0, 3, 1, 1'b1, 1'b0);
+    cut(3, 3, 2, 1'b1, 1'b1);
+    cut(5, 2, 1, 1'b1, 1'b1);
   endtask
 
   initial begin
     errors = 0;
     checks = 0;
     cycle = 0;
+    next_id = 0;
     rst_n = 1'b0;
     link_up = 1'b0;
     rx_flit = '0;
     va_grant = '0;
     sa_grant = '0;
+    port_down = '0;
+    down_next = '0;
     time_now = '0;
     bad_percent = 5;
+    down_percent = 0;
+    only_vc = -1;
+    only_length = 0;
+    flit_budget = -1;
     finish_only = 0;
-    no_wait = 0;
     last_valid = 0;
-    drops_expected = 0;
     drops_seen = 0;
+    drops_down = 0;
     flits_in = 0;
     flits_out = 0;
-    poisoned_out = 0;
+    fillers_out = 0;
     credits_seen = 0;
     conflicts = 0;
     avoids = 0;
-    tail_followups = 0;
+    back_to_back = 0;
+    cut_cases = '{default: '{default: 0}};
     cfg = build_cfg(3, 1);
     model = new(cfg, Cfg.loop_port);
   end
