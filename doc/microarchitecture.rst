@@ -110,28 +110,39 @@ Input port and buffer
 The input port keeps a shared buffer in cj_bellow_mem, per-VC linked lists through a side array
 (cj_rf_1r1w, holding the next pointer, tail bit and routing fields of each slot) and one free list per bank.
 The flits of each VC alternate banks (the k-th flit of a VC's queue goes to bank k mod 2, or to the other bank
-when that one is full), so reading one VC alternates too. The first four entries of every VC's queue sit in
-flops (the window), so the front of each VC and the flits behind it are read from registers.
+when that one is full), so reading one VC alternates too. The first four entries of every VC sit in flops
+(cj_input_list), and the first three of them are visible to the port, so the next packet of a VC can be
+allocated while its predecessor's last flits are still leaving.
 
-Toward the allocators the port shows one candidate per VC (``cand_o``): the VC's next head that has not yet
-crossed the switch, with its output port (the head's lookahead), output VC (input VC + 1 on a global port),
-age rank, length, bank, and whether it has drawn its credits already. For the VC whose packet is being sent,
-that head is the window entry after the packet's remaining flits, at most two places back. So the next packet
-of a VC asks for allocation while its predecessor's last flits are still leaving, and one VC streams packets
-back to back. The packet being sent is described by ``send_o``: its VC, and whether its next flit is present,
-its tail flag and its bank, all from registers.
+Toward the allocators the port shows one candidate per VC (``cand_o``). It is the VC's next head that has not
+been granted by the switch, with its length, its output port (the head's lookahead), its output VC (input VC
++ 1 on a global port), an age rank, its bank, and whether VC allocation has granted it (``allocated``). The
+flag is set by ``va_grant_i`` and cleared when the switch grants the head, so both in one cycle leave it clear.
+
+A switch grant (``sa_grant_i``) always takes the front flit of its VC. When it takes a head of two or three
+flits, the port opens its send state for that VC and counts the flits still to leave, and the state closes
+when the tail is granted. ``send_o`` carries that registered state together with the front flit of the VC in
+send (present, tail and bank), and the switch allocator grants the body flits from it. A filler flit counts
+as present. For the VC in send the candidate is the entry behind the flits still to leave, at window
+position 1 or 2. For example, VC 2 holds a 3-flit packet A and a 1-flit packet B, and A's head is granted in
+cycle t. In cycle t + 1 ``send_o`` shows A's first body flit and ``cand_o[2]`` shows B at position 2, so B can
+win VC allocation while A's body and tail leave, and B's head can follow A's tail in the next cycle. A head
+that still waits in the linked list shows up once it has been fetched into the window, a few cycles later.
 
 When a head leaves, the port rewrites its lookahead with the port at the next router, its VC sideband with
 the output VC and its route state with the route computation's result. At buffer write the head's stamp is
-loaded with the free-running time base, and the output port later turns it into age. A packet whose output
-port is disabled, or whose route computation reports a drop, is never offered. Its slots are freed and
-credited, and ``drop_o`` pulses once for it.
+loaded with the free-running time base, and the output port later turns it into age. A packet is dropped
+whole at the receive stage when its output port is disabled or down (``port_down_i``, the link guard's
+LinkDown state as registered by the router), or when its destination is invalid. Its flits are never
+written, they are credited as they arrive, and ``drop_o`` pulses once for the packet.
 
-When ``link_up`` falls the port stops writing and crediting, and every VC whose last received flit was not a
-tail gets its packet completed with filler flits up to the head's length (``poison`` set, zero data, the last
-one marked tail). They are queued behind the packet's buffered flits without taking slots and leave like any
-flit, because the head may already have left with credits for the whole packet downstream. A head for an
-output whose link is down is dropped whole at the receive stage, like one for a disabled port.
+When ``link_up`` falls the port stops writing and crediting. The receive stage keeps the number of flits
+that the open packet of each VC still owes, and a packet cut by the fall is completed with that many filler
+flits: poisoned, zero data, on the same VC, with the tail on the last. Fillers are queued behind any flits
+the VC still holds, take no slot and return no credit, and they cross the switch like other flits, so the
+downstream credits drawn for the packet are used up exactly.
+A head for an output whose link is down is dropped whole at the receive stage, like one for a disabled
+port.
 
 Bellow
 ~~~~~~
