@@ -438,15 +438,31 @@ frees only an entry whose response is complete, with the generation it was given
 
 The burst lists, the list tail file and the burst counters decide only when bursts become ready and can hold
 a free back, so the harness cuts their results into free inputs. This allows more behaviour than the RTL has,
-so the proof still holds for it. Unlike the other two, this proof is bounded. abc pdr proved 19 of the 24
+so the proof still holds for it. Unlike the others, this proof is bounded. abc pdr proved 19 of the 24
 assertions but had not closed the rest after 15 minutes, so ``make formal`` runs a bounded check of 12 cycles
 from reset. In 12 cycles an entry can be allocated, answered, freed and allocated again with its next
 generation, but the table cannot fill and the timeout sweep never fires, so the race between a response
 head and the sweep is left to the track_reorder runs.
 
+The credit manager is proved on one port with two VCs (``CreditCfg``), both of the request class. The
+harness picks a buffer size B between 6 and 14 flits and a class cap of at most B - 5 at the start and holds
+them. The link state changes freely. A sender draws at most one packet of 1 to 3 flits per cycle, and only on
+a VC whose ready bit is set. The receiving buffer takes the whole packet at its head, forwards one flit per
+cycle from either VC, and puts each forwarded flit's credit into a lane, which returns one credit per cycle
+of either VC after any delay. While the link is not up, the buffer and the lane are emptied and the credit
+lane carries garbage. The properties are:
+
+* ``used[v]`` equals the flits of VC v in the buffer plus its credits in the lane,
+* every count stays between 0 and B,
+* the buffer never holds more than B flits, its pool use stays within B - 6 and within the class cap.
+
+The planted fault drops the drawing VC's own held flits from its next ready bit, so a VC that already holds
+a packet may draw a second one into a full pool. The bounded run finds it at step 5.
+
 =========  ===========================================  ==============  ===================  =========
 Proof      Design and size                              Engine          Result               Time
 =========  ===========================================  ==============  ===================  =========
+credit     cj_credit_mgr, 2 VCs, B from 6 to 14         abc pdr         proved (unbounded)   330 s
 bellow     cj_bellow_mem, 8 slots, 5-bit data, last     abc pdr         proved (unbounded)   10 s
            write of one slot
 bellow     cj_bellow_mem, 8 slots, two VCs in order     abc pdr         proved (unbounded)   20 s
@@ -471,6 +487,9 @@ Checker                Bound into                   Assertions
 ``cj_track_check``     cj_ep_track (track_reorder)  ``a_tag_unique``, ``a_next_generation``,
                                                     ``a_accept_own_tag``, ``a_write_own_slot``,
                                                     ``a_live_holds_entry``
+``cj_credit_check``    credit_mgr testbench         ``a_conserved`` (flits on the link counted too),
+                                                    ``a_count_bound``, ``a_receiver_fits``,
+                                                    ``a_receiver_pool``, ``a_receiver_class``
 =====================  ===========================  ======================================================
 
 Mutant equivalence proofs

@@ -11,7 +11,7 @@ table=dv/mutants.tsv
 
 # Each proof set-up also runs once with a mutant of the same unit that its test kills. That
 # run must end in a counterexample, which shows the miter can see a difference at all.
-properties=(bellow track)
+properties=(bellow track credit)
 proofs=(M014 M023 M028)
 if [ $# -gt 0 ]; then
   requested=("$@")
@@ -25,17 +25,20 @@ declare -A control=([M014]=M012 [M023]=M022 [M028]=M029)
 
 # The sby tasks of each property proof, the tasks that run on the planted fault, and the fault
 # itself as file, old line and new line
-declare -A prove_tasks=([bellow]="last_write vc_order" [track]=prove)
+declare -A prove_tasks=([bellow]="last_write vc_order" [track]=prove [credit]=prove)
 declare -A bounded=([track]=12)
-declare -A fault_tasks=([bellow]="last_write_fault vc_order_fault" [track]=fault)
-declare -A fault_file=([bellow]=rtl/router/cj_bellow_mem.sv [track]=rtl/endpoint/cj_ep_check.sv)
+declare -A fault_tasks=([bellow]="last_write_fault vc_order_fault" [track]=fault [credit]=fault)
+declare -A fault_file=([bellow]=rtl/router/cj_bellow_mem.sv [track]=rtl/endpoint/cj_ep_check.sv
+  [credit]=rtl/router/cj_credit_mgr.sv)
 declare -A fault_old=(
   [bellow]='  assign rd_data_o = forward_q ? bellow_data_q : bank_rdata[read_bank_q];'
   [track]='      && waiting_i[r1_index];'
+  [credit]="            pool_step  = step_t'(l) + held[d];"
 )
 declare -A fault_new=(
   [bellow]='  assign rd_data_o = bank_rdata[read_bank_q];'
   [track]='      ;'
+  [credit]="            pool_step  = step_t'(l);"
 )
 
 for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla python3 perl; do

@@ -50,6 +50,28 @@ module tb;
     forever #5 clk = ~clk;
   end
 
+  // Conservation against the far buffer as the credit proof states it. The model moves at the
+  // falling edge, so the checker samples there.
+  logic [NumVcs-1:0][CountWidth-1:0] flight_flits;
+  logic [NumVcs-1:0][CountWidth-1:0] buffered_flits;
+  logic [NumVcs-1:0][CountWidth-1:0] lane_credits;
+  logic [CountWidth-1:0] depth_now;
+  logic [1:0][CountWidth-1:0] cap_now;
+  logic checking = 1'b0;
+
+  cj_credit_check #(
+      .NumVcs(NumVcs)
+  ) u_check (
+      .clk_i      (!clk),
+      .rst_ni     (rst_n && checking),
+      .used_i     (used),
+      .flight_i   (flight_flits),
+      .buffered_i (buffered_flits),
+      .lane_i     (lane_credits),
+      .depth_i    (depth_now),
+      .class_cap_i(cap_now)
+  );
+
   typedef struct {
     int     vc;
     int     length;
@@ -177,6 +199,19 @@ module tb;
     cap_seen[0][1] = int'(class_cap[1]);
   endtask
 
+  task automatic export_model();
+    flight_flits = '0;
+    lane_credits = '0;
+    foreach (packet_queue[k]) begin
+      flight_flits[packet_queue[k].vc] += CountWidth'(packet_queue[k].length);
+    end
+    foreach (credit_queue[k]) lane_credits[credit_queue[k].vc] += 1'b1;
+    foreach (occupancy[v]) buffered_flits[v] = CountWidth'(occupancy[v]);
+    depth_now  = CountWidth'(depth_seen[1]);
+    cap_now[0] = CountWidth'(cap_seen[1][0]);
+    cap_now[1] = CountWidth'(cap_seen[1][1]);
+  endtask
+
   // Packets in flight, credits in flight and the far buffer are lost across a restart
   task automatic lose_link();
     packet_queue.delete();
@@ -281,6 +316,7 @@ module tb;
     end
 
     shift_config();
+    export_model();
     cycle++;
     @(negedge clk);
   endtask
@@ -333,12 +369,14 @@ module tb;
       depth_seen[k] = buffer_depth;
       cap_seen[k]   = cap;
     end
+    export_model();
 
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+    checking = 1'b1;
 
     // Directed: fill VC 0 with 3-flit packets and then VC 1 of the same class. Every refusal
     // must come exactly where the pool or the class cap would overflow.

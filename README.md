@@ -60,8 +60,8 @@ bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv
 or to `clk_i`, and fails on a flop on `clk_i` without a load enable that is not one of the structures the
 specification lets stay clocked. It starts from the netlist that `make elab` keeps when that is up to date
 (1.8 CPU minutes instead of 4.6 to 5.6), as the test plan describes in section "Clock gating structure".
-`make formal` proves with SymbiYosys the bellow's ordering and the tracking table's tag uniqueness with
-response reservation (test plan, section "Formal"), and that the mutants that pass their tests (M014, M023 and M028) cannot be
+`make formal` proves with SymbiYosys credit conservation on one port with two VCs, the bellow's ordering and
+the tracking table's tag uniqueness with response reservation (test plan, section "Formal"), and that the mutants that pass their tests (M014, M023 and M028) cannot be
 told from the original design, as described in the test plan, section "Mutant equivalence proofs".
 
 A test is a folder under `dv/` with a `test.f` file list and a `run.args` file that holds the plusargs of one
@@ -160,6 +160,7 @@ say which paths are of that kind.
 | Setup slack at the slow corner, cj_endpoint (250,412 cells, 289,494 after repair_design, 65,131 µm²) | no negative slack at 2,604 ps | met, 0 of 46,502 endpoints failing, worst +307 ps from `estimate_i` to the inject stage. No combinational path joins an AXI input to an AXI output | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 367,123 cells) | no negative slack at 2,604 ps | met, 0 of 56,163 failing. Event flops to their counters +1,590 ps, configuration flops to the endpoint's route pick +369 ps | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f`, path figures from an OpenSTA query on its netlist |
 | Setup slack across cj_ugal and the progressive re-evaluation (cj_syn_progressive, port 8, 73,177 cells) | no negative slack at 2,604 ps | met, 0 of 8,580 failing. Table to the input list +1,174 ps, to `rx_head_port_o` +394 ps against the unit budget | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
+| Credit conservation (one port, 2 VCs, buffer of 6 to 14 flits): counts equal buffered flits plus credits on their way, stay within 0 to B, and the receiver never overflows | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots): every read returns the last write of its slot, and two VCs read in write order | proof | proved, unbounded (abc pdr), each with a planted fault that is caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 from reset (abc bmc3), with a planted fault that is caught | `make formal` |
 | Setup slack, cj_vc_alloc alone (129,677 cells, 15,082 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (-201 ps before the VC grant was registered), and `va_grant_o` leaves a flop. WNS -146 ps, TNS -2,245 ps, all on the pass-through from `cand_i` to `request_port_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f`, the register-to-register figure from an OpenSTA query on its netlist |
@@ -308,8 +309,8 @@ weakness found while testing.
 
 ### Power, structure and verification gaps
 
-- make pnr, coverage, the idle-power run (gate-level activity, report_power at the typical corner) and the
-  formal proof of credit conservation on one port with two VCs are not set up.
+- make pnr, coverage and the idle-power run (gate-level activity, report_power at the typical corner) are not
+  set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr proved only 19 of its 24
   assertions in 15 minutes, so a full table and the timeout sweep are covered by simulation alone.
 - The group quiet check watches the clock-gate, SRAM and register-file enables and the load enables of the
