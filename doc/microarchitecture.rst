@@ -23,6 +23,7 @@ VC allocator       cj_vc_alloc            output VC ownership
 switch allocator   cj_switch_alloc        one flit per input and per (row, output) each cycle
 crossbar           cj_crossbar            8 x 8 tiles of 4x4 subswitches with column buffers
 credit manager     cj_credit_mgr          per-VC credit counts against the downstream buffer
+link guard         cj_link_guard          link state of an output, discard across a link restart
 output port        cj_output_port         transmit register, age update, idle timer and sleep handshake
 =================  =====================  ==================================================================
 
@@ -59,39 +60,74 @@ with its port already known.
 Flow control
 ------------
 
-Every output port has a credit manager that counts, per VC, the flits sent and not yet credited against a
-downstream buffer of B flits. Each VC has one reserved flit and the rest, B - 6, is a shared pool. Each class
-may hold at most its cap of the pool (three quarters by default), so a blocked class can't starve the other.
-B follows the port role: 64 for local and loopback, 512 for global and ``eject_depth`` (40) for terminal ports.
-The cap comes from ``class_cap_global`` on a global port and from ``class_cap_local`` on local and loopback
-ports. On terminal ports we use a fixed cap of (``eject_depth`` - 6) / 2 = 17 per class, which splits the
-ejection pool evenly, so each class has 20 slots of its own and at least one terminal credit loop (16 flits).
+Every output port has a credit manager that counts, per VC, the flits sent and not yet credited
+(``used[v]``) against a downstream buffer of B flits. Each VC owns 3 reserved flits, one packet of the
+largest size, and the rest, B - 18, is a shared pool. The flits a VC holds beyond its reserve count against
+the pool, and each class may hold at most its cap of the pool (three quarters by default), so a blocked
+class can't starve the other. B follows the port role: 64 for local and loopback, 512 for global and
+``eject_depth`` (50) for terminal ports. The cap comes from ``class_cap_global`` on a global port and from
+``class_cap_local`` on local and loopback ports. On terminal ports the caps are 16 per class, and the pool of
+32 then never binds, so the credit manager models the ejection buffer exactly (3 reserved flits per VC and
+16 flits per class).
 
-The credit manager flags each output VC that may send with ``can_send``, computed from its own registers.
-The switch allocator reads the flags at its input pick and draws the credit at the switch grant in the
-next cycle (cycles 4 and 5 for a head). Reading them a cycle early keeps the credit lookup out of the row grant, which has to reach the
-draw, the crossbar and the input ports in the same cycle. The flags must therefore hold for a draw in the
-next cycle, while the draws of the current cycle are not counted yet. Every VC flagged in the previous cycle
-may be drawing now, so the credit manager counts each of them as one more flit outstanding. The flags are
-then set so that every flagged VC can draw on top of that without overdrawing the pool or a class cap. The
-pool check reserves room for all VCs that might draw together.
+The head of an L-flit packet may go on VC v only if, with ``used[v]`` raised by L, the pool use stays within
+B - 18 and its class within its cap. The head draws all L credits, and the body flits need no further check.
+The credit manager keeps a registered ready bit per VC that says whether a 3-flit packet would be allowed,
+which is conservative for shorter packets. The VC allocator's output pick reads these bits and draws in the
+same cycle, so the bits must be exact in the cycle after every draw. To close that loop at 2,604 ps, the
+credit manager works out next cycle's ready bits for every draw the allocator could make (none, or any VC
+with any length) and the draw only selects one of them. Each candidate needs only small numbers. A VC
+holding n flits takes min(n, 3) more pool flits for another 3-flit packet, and an L-flit draw takes
+max(n + L, 3) - max(n, 3). These are compared with the free pool and class room, which come from registers.
 
-For example, a VC with three flits outstanding holds its reserved slot and two pool slots. If it was flagged
-in the last cycle it is counted as four flits, or three pool slots, and it is flagged again only if the pool
-and its class cap have a fourth slot free for it. A VC with nothing outstanding counts as one flit once it has
-been flagged, so its next flit needs a pool slot, as it would after a draw. Streaming VCs lose nothing by
-this, because they do draw in every cycle. A VC that is flagged but not picked holds one slot it does not
-need, which matters only when the pool is nearly full. When no VC is turned away all flags are set, and the
-copy of the last flags then stays at all ones, so an idle output keeps its clock gate closed. The endpoint's
-injection credits use the same unit, but read the flags in the cycle of the draw (``CheckAhead`` off).
+For example, take B = 64 (a pool of 46, caps of 34). VC 0 holds 33 flits, so it uses 30 pool flits, and a
+3-flit packet more would use 33, within the cap, so VC 0 is ready. It draws a 3-flit packet. In the next
+cycle it uses 33 pool flits, another packet would need 36, and its ready bit is low. VC 1 of the same class
+holds nothing, so its packet fits in its reserve and it stays ready.
+
+Buffer size and caps are registered inside the credit manager and reach the ready bits two cycles after
+they change, so they must only change while the port is drained. The endpoint's injection credits use the
+same unit with the link always up. Counts are kept only in the ``LinkUp`` state of the link guard (see
+`Link restart`_). The counters and the ready bits load only on a draw, a credit or a change of the ready
+bits or the configuration, so an idle output keeps its clock gate closed.
 
 The input port keeps the same reserved-plus-pool bookkeeping for its own buffer and asserts that no arrival
 breaks it.
 
 A flit enters a column buffer already owning its downstream slot, and column buffers always drain once the
-link is up and awake. The column slot itself is reserved at the switch grant through ``col_free``. Credits
-come back one per cycle per port and are accepted while the port sleeps. While ``link_up`` is low the counts
-are held at zero used.
+link is up and awake. The column slots of a packet are reserved at its head's switch grant through
+``col_free``. Credits come back one per cycle per port and are accepted while the port sleeps.
+
+Link restart
+~~~~~~~~~~~~
+
+A packet is committed to an output when its head draws credits at the VC grant, and it stays committed until
+its tail leaves cj_link_guard, sent or discarded. The guard registers ``link_up`` and keeps one of three
+states, which the credit manager and the UGAL estimator also use.
+
+=============  ===============================================  ==========================================
+State          Entered                                          Output side
+=============  ===============================================  ==========================================
+``LinkDown``   in the cycle after ``link_up`` is seen low       counts held at 0, every VC ready, draws not
+                                                                counted, every drained flit discarded
+``LinkFlush``  after ``link_up`` is seen high, while packets    counts at 0, no VC ready, every drained
+               committed before are left                        flit discarded
+``LinkUp``     once no packet is committed at the start of a    counts live, flits sent
+               cycle and none is committed in it
+=============  ===============================================  ==========================================
+
+Discarding in ``LinkDown`` includes the rest of a packet whose head was already on the link when it fell,
+which the far end completes with filler flits. Every discarded head pulses ``drop_o`` once, and that packet
+counts in ROUTE_DROPS. Packets never interleave at the drain, so one open-packet flag is enough to check the
+framing. Because no VC is ready in ``LinkFlush``, nothing new is committed there, and the flush ends once the
+packets of the down period and those cut by the fall have drained. Only then do counts go live, so nothing
+drawn against the old far-end buffer reaches the new one.
+
+For example, an output sends the head of a 3-flit packet and link-up falls before its body drains. The
+body is discarded without a drop, because the head was sent. Two more packets are drawn while the link is
+down, and link-up rises while their flits are still on their way through the crossbar. The guard enters
+``LinkFlush``, discards both when they drain (two drops), and is in ``LinkUp`` from the second cycle
+after the last tail.
 
 Input port and buffer
 ---------------------
@@ -290,15 +326,24 @@ Crossbar
 
 The crossbar is an 8 x 8 array of 4x4 subswitches. Row r holds inputs 4r to 4r + 3 and column c outputs 4c
 to 4c + 3. An input drives its row bus in cycle 7 and the flit is written into the column buffer of (row,
-output), which holds ``column_depth`` (8) flits. Row bus and column registers load only on a grant.
+output), which holds ``column_depth`` (8) flits. Row bus and column registers load only with a flit.
 
-Each output numbers its grants in grant order, and several grants in one cycle are numbered in row order.
-The number travels with the flit, and the output drains its column buffers in that order. For example, if
-output 12 receives grants from inputs 13 (row 3) and 5 (row 1) in cycle 4 and from input 2 (row 0) in cycle
-5, the flits leave in the order 5, 13, 2. This keeps every output VC's packets whole and in order although
-they cross different rows. ``out_flit_o`` is the head of the next column buffer in that order, and the output
-port takes it whenever its ``ready_o`` is high. ``pending_o`` tells the output port that a flit for it is in the
-crossbar, which counts as busy for the idle timer.
+A head grant reserves column slots for its whole packet (``length``) and takes the output's next packet
+number, several head grants of one cycle numbered in row order. A body grant carries the next flit of the
+packet in progress from that row and reserves nothing. ``col_free`` is high while the column has room for a
+3-flit packet (at most 5 of 8 slots reserved), read from registers. ``pending_o`` is high while any slot
+for the output is reserved, which covers every flit in the crossbar.
+
+The output sends the head whose number is next and then only flits of that row until the tail. When the
+next flit of the open packet has not reached its column, the output idles for that cycle. It never sends
+another flit between a head and its tail. For example, output 12 receives the head of a 3-flit packet from
+input 13 (row 3) and a 1-flit packet from input 5 (row 1) in cycle 4, and a head from input 2 (row 0) in
+cycle 5. The packets leave in the order 5, 13, 2, and if the second flit from input 13 is a cycle late, the
+output idles for one cycle between the head and that flit.
+
+The oldest flit of each column buffer sits in a front register, so the drain select is a number compare
+and an 8-row AND-OR from registers, and the storage read mux stays off the path to the transmit register.
+The output port takes ``out_flit_o`` whenever its ``ready_o`` is high.
 
 Output port and power
 ---------------------
@@ -308,12 +353,12 @@ age, saturating, and clears the stamp. The stamp was taken when the head was wri
 so the age covers the buffer, the allocators, the crossbar and any wait in a column buffer for a waking link.
 A head that waited too long in its input VC arrives already marked with age 65,535 (see `Request ages`_).
 
-The port is busy while any of its output VCs is held, a flit for it is in the crossbar or the transmit
-register, an allocation request names it, or a receive register holds a head for it. After ``IDLE_TIME``
+The port is busy while a packet is committed to it, a reservation or flit for it is in the crossbar or the
+transmit register, an allocation candidate names it, or a receive register holds a head for it. After ``IDLE_TIME``
 cycles without being busy it raises ``sleep_req``. Any busy cycle drops the request at once, and the packet
 is allocated and moved into the column buffers while the link wakes. The timer stays clear until request and
 acknowledge are both low again. ``ready_o`` toward the crossbar is high only with the link up and both
-handshake signals low. While the link is down the port takes flits from the crossbar and discards them.
+handshake signals low. The link guard discards what the crossbar drains while the link is not up.
 
 The idle timer keeps the time base value at which the port went idle and compares the difference with
 ``IDLE_TIME``, so it needs no clock while it waits. It clears in the cycle the request rises and stays clear
@@ -338,7 +383,7 @@ allocator slice     32     input p has a candidate or a registered pick, or an o
 column group        32     one of the output's column buffers has a grant in flight or a flit to pop
 output port         32     a flit arrives from the crossbar or sits in the transmit register, a credit or draw
                            changes a count, the idle timer arms or clears, the sleep request or acknowledge
-                           changes, or the link guard has a count to settle
+                           changes, or the link state changes
 status              1      a received-flit event, a link ready flag or the drained flag changes
 ==================  =====  ==================================================================================
 

@@ -462,7 +462,7 @@ a packet may draw a second one into a full pool. The bounded run finds it at ste
 =========  ===========================================  ==============  ===================  =========
 Proof      Design and size                              Engine          Result               Time
 =========  ===========================================  ==============  ===================  =========
-credit     cj_credit_mgr, 2 VCs, B from 6 to 14         abc pdr         proved (unbounded)   330 s
+credit     cj_credit_mgr, 2 VCs, B from 6 to 14         abc pdr         proved (unbounded)   310 s
 bellow     cj_bellow_mem, 8 slots, 5-bit data, last     abc pdr         proved (unbounded)   10 s
            write of one slot
 bellow     cj_bellow_mem, 8 slots, two VCs in order     abc pdr         proved (unbounded)   20 s

@@ -33,33 +33,35 @@ module cj_credit_mgr #(
   typedef logic [StepWidth-1:0] step_t;
   typedef logic signed [FreeWidth-1:0] free_t;
 
-  logic  [    NumVcs-1:0][CountWidth-1:0]                used_q;
-  logic  [           1:0][CountWidth-1:0]                pool_q;
-  logic  [CountWidth-1:0]                                pool_size_q;
-  logic  [           1:0][CountWidth-1:0]                cap_q;
-  logic  [    NumVcs-1:0]                                ready_q;
-  logic  [CountWidth-1:0]                                pool_size_d;
-  logic                                                  live;
-  logic  [    NumVcs-1:0]                                vc_class;
-  logic  [    NumVcs-1:0]                                credit_hit;
-  logic  [    NumVcs-1:0]                                pool_give;
-  logic  [    NumVcs-1:0][CountWidth-1:0]                after_credit;
-  logic  [    NumVcs-1:0][ StepWidth-1:0]                held;
-  logic  [    NumVcs-1:0][           2:0][StepWidth-1:0] draw_step;
-  logic  [           1:0][CountWidth-1:0]                pool_left;
-  free_t                                                 pool_free;
-  free_t [           1:0]                                class_free;
-  logic  [     MaxStep:0]                                fits_pool;
-  logic  [           1:0][     MaxStep:0]                fits_class;
-  logic  [    NumVcs-1:0]                                ready_idle;
-  logic  [    NumVcs-1:0][           2:0][   NumVcs-1:0] ready_after;
-  logic  [    NumVcs-1:0]                                ready_drawn;
-  logic  [    NumVcs-1:0]                                ready_d;
-  logic  [           2:0]                                length_hot;
-  logic                                                  drawing;
-  logic  [           1:0][ StepWidth-1:0]                pool_take;
-  logic                                                  change;
-  logic                                                  config_change;
+  logic [    NumVcs-1:0][CountWidth-1:0]                used_q;
+  logic [           1:0][CountWidth-1:0]                pool_q;
+  logic [CountWidth-1:0]                                pool_size_q;
+  logic [           1:0][CountWidth-1:0]                cap_q;
+  logic [    NumVcs-1:0]                                ready_q;
+  logic [CountWidth-1:0]                                pool_size_d;
+  logic                                                 live;
+  logic [    NumVcs-1:0]                                vc_class;
+  logic [    NumVcs-1:0]                                credit_hit;
+  logic [    NumVcs-1:0]                                pool_give;
+  logic [    NumVcs-1:0][CountWidth-1:0]                after_credit;
+  logic [    NumVcs-1:0][ StepWidth-1:0]                held;
+  logic [    NumVcs-1:0][           2:0][StepWidth-1:0] draw_step;
+  logic [           1:0][CountWidth-1:0]                pool_left;
+  logic [     MaxStep:0]                                fits_pool;
+  logic [           1:0][     MaxStep:0]                fits_class;
+  logic [    NumVcs-1:0]                                ready_idle;
+  logic [    NumVcs-1:0]                                ready_plain;
+  logic [    NumVcs-1:0][ StepWidth-1:0]                held_plain;
+  logic [     MaxStep:0]                                fits_pool_plain;
+  logic [           1:0][     MaxStep:0]                fits_class_plain;
+  logic [    NumVcs-1:0][           2:0][   NumVcs-1:0] ready_after;
+  logic [    NumVcs-1:0]                                ready_drawn;
+  logic [    NumVcs-1:0]                                ready_d;
+  logic [           2:0]                                length_hot;
+  logic                                                 drawing;
+  logic [           1:0][ StepWidth-1:0]                pool_take;
+  logic                                                 change;
+  logic                                                 config_change;
 
   assign live = state_i == LinkUp;
 
@@ -85,31 +87,52 @@ module cj_credit_mgr #(
   end
 
   // Pool flits each VC would take. A VC holding n flits takes min(n, 3) more pool flits for
-  // another 3-flit packet, and max(n + L, 3) - max(n, 3) for an L-flit draw.
+  // another 3-flit packet, and max(n + L, 3) - max(n, 3) for an L-flit draw. The credit input
+  // arrives late, so we work both out for the count with and without its credit and let the
+  // credit select.
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      logic [CountWidth-1:0] above;
-      above = (after_credit[v] > CountWidth'(Reserve)) ? after_credit[v] : CountWidth'(Reserve);
-      held[v] = (after_credit[v] < CountWidth'(Reserve)) ? StepWidth'(after_credit[v])
-          : StepWidth'(Reserve);
-      for (int l = 1; l <= 3; l++) begin
-        logic [CountWidth-1:0] grown;
-        grown = after_credit[v] + CountWidth'(l);
-        draw_step[v][l-1] = (grown > CountWidth'(Reserve)) ? StepWidth'(grown - above) : '0;
+      logic [1:0][StepWidth-1:0] held_either;
+      logic [1:0][2:0][StepWidth-1:0] step_either;
+      for (int a = 0; a < 2; a++) begin
+        logic [CountWidth-1:0] count;
+        logic [CountWidth-1:0] above;
+        count = (a == 1 && used_q[v] != '0) ? used_q[v] - 1'b1 : used_q[v];
+        above = (count > CountWidth'(Reserve)) ? count : CountWidth'(Reserve);
+        held_either[a] = (count < CountWidth'(Reserve)) ? StepWidth'(count) : StepWidth'(Reserve);
+        for (int l = 1; l <= 3; l++) begin
+          logic [CountWidth-1:0] grown;
+          grown = count + CountWidth'(l);
+          step_either[a][l-1] = (grown > CountWidth'(Reserve)) ? StepWidth'(grown - above) : '0;
+        end
       end
+      held[v] = held_either[credit_hit[v]];
+      held_plain[v] = held_either[0];
+      draw_step[v] = step_either[credit_hit[v]];
     end
   end
 
-  // Room left in the pool and in each class
+  // Room left in the pool and in each class. A credit that frees a pool flit moves every
+  // compare by one, so the compares are made on the registers and the credit picks the
+  // neighbouring one.
   always_comb begin
-    pool_free = free_t'(pool_size_q) - free_t'(pool_left[0]) - free_t'(pool_left[1]);
+    free_t pool_base;
+    free_t [1:0] class_base;
+    logic [1:0] class_give;
+    class_give = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (pool_give[v]) class_give[vc_class[v]] = 1'b1;
+    end
+    pool_base = free_t'(pool_size_q) - free_t'(pool_q[0]) - free_t'(pool_q[1]);
     for (int c = 0; c < 2; c++) begin
-      class_free[c] = free_t'(cap_q[c]) - free_t'(pool_left[c]);
+      class_base[c] = free_t'(cap_q[c]) - free_t'(pool_q[c]);
     end
     for (int k = 0; k <= MaxStep; k++) begin
-      fits_pool[k] = pool_free >= free_t'(k);
+      fits_pool_plain[k] = pool_base >= free_t'(k);
+      fits_pool[k] = (class_give != '0) ? pool_base >= free_t'(k - 1) : fits_pool_plain[k];
       for (int c = 0; c < 2; c++) begin
-        fits_class[c][k] = class_free[c] >= free_t'(k);
+        fits_class_plain[c][k] = class_base[c] >= free_t'(k);
+        fits_class[c][k] = class_give[c] ? class_base[c] >= free_t'(k - 1) : fits_class_plain[c][k];
       end
     end
   end
@@ -118,6 +141,8 @@ module cj_credit_mgr #(
   always_comb begin
     for (int w = 0; w < NumVcs; w++) begin
       ready_idle[w] = fits_pool[held[w]] && fits_class[vc_class[w]][held[w]];
+      ready_plain[w] = fits_pool_plain[held_plain[w]]
+          && fits_class_plain[vc_class[w]][held_plain[w]];
     end
     for (int d = 0; d < NumVcs; d++) begin
       for (int l = 1; l <= 3; l++) begin
@@ -228,9 +253,10 @@ module cj_credit_mgr #(
   assign used_o   = used_q;
   assign idle_o   = used_q == '0;
 
-  // Without a draw or credit the counts hold, so only a change of the idle ready bits or of
-  // the configuration needs an edge
-  assign active_o = change || config_change || (live ? ready_idle : '1) != ready_q;
+  // Without a draw or credit the counts hold, so only a change of the ready bits or of the
+  // configuration needs an edge. The ready bits without a credit keep the credit input off
+  // the compare, since a credit opens the gate anyway.
+  assign active_o = change || config_change || (live ? ready_plain : '1) != ready_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -166,14 +166,14 @@ say which paths are of that kind.
 | Setup slack, cj_vc_alloc alone (129,677 cells, 15,082 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (-201 ps before the VC grant was registered), and `va_grant_o` leaves a flop. WNS -146 ps, TNS -2,245 ps, all on the pass-through from `cand_i` to `request_port_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f`, the register-to-register figure from an OpenSTA query on its netlist |
 | Setup slack, cj_switch_alloc alone (124,742 cells, 13,249 µm²) | no negative slack at 2,604 ps | WNS -58 ps, TNS -10,643 ps, only on pass-through paths from `avoid_bank_i` to `release_o`, `draw_o` and `sa_grant_o`. `can_send_i` reaches the pick registers with 229 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_sa_input_pick alone (2,976 cells, 307 µm²) | no negative slack at 2,604 ps | met, worst slack +678 ps from `cand_i` to the pick registers (-207 ps before the VC order was taken from registers) | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
-| Setup slack, cj_credit_mgr alone (1,161 cells, 140 µm²) | no negative slack at 2,604 ps | WNS -217 ps, TNS -802 ps, all from the configuration inputs `depth_i` and `class_cap_i` to `active_o` and `can_send_o` | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
-| Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
+| Setup slack, cj_credit_mgr alone (4,136 cells, 461 µm²) | no negative slack at 2,604 ps | register endpoints met, worst slack +463 ps from `state_i`, and `draw_i` only selects among the precomputed ready bits. WNS -195 ps, only on the pass-through paths to the clock enable `active_o` | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
+| Setup slack, cj_xbar_output alone (90,963 cells, 13,743 µm²) | no negative slack at 2,604 ps | met, worst slack +220 ps. The whole-packet drain leaves its front registers at 645 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
 | Setup slack, cj_route_compute alone (6,258 cells, 627 µm²) | no negative slack at 2,604 ps | met, worst slack +537 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
 | Setup slack, cj_input_port alone, 512-flit port 23 (46,368 cells, 14,792 µm²) | no negative slack at 2,604 ps | WNS -452 ps, only on the 5 pass-through paths from `reeval_i` to `rx_head_port_o`. `reeval_i` leaves cj_ugal flops in the router, where these paths pass. From `sa_grant_i`, the epoch counts take 837 ps (1,055 ps before the select on the pop) and the list window 312 ps (641 ps before) | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=23` |
 | Setup slack, cj_input_port alone, 64-flit port 8 (35,922 cells, 7,516 µm²) | no negative slack at 2,604 ps | WNS -502 ps, only on the same 5 pass-through paths | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=8` |
 | Setup slack, cj_output_port alone (1,348 cells, 208 µm²) | no negative slack at 2,604 ps | WNS -326 ps, only on the pass-through from `time_i` to the clock enable `active_o`, timed before the sleep and wake events were decoded in the cycle of the change. `time_i` leaves a flop in the router | `make synth SYN_TOP=cj_output_port SYN_FILES=rtl/router.f` |
-| Setup slack, cj_link_guard alone (289 cells, 39 µm²) | no negative slack at 2,604 ps | WNS -497 ps, only on the pass-through from `flit_i` to the clock enable `active_o` | `make synth SYN_TOP=cj_link_guard SYN_FILES=rtl/router.f` |
-| Setup slack, cj_column_buffer alone (10,047 cells, 1,556 µm²) | no negative slack at 2,604 ps | met, worst slack +355 ps | `make synth SYN_TOP=cj_column_buffer SYN_FILES=rtl/router.f` |
+| Setup slack, cj_link_guard alone (111 cells, 15 µm²) | no negative slack at 2,604 ps | met, worst slack +172 ps from `draw_valid_i` to the clock enable `active_o` | `make synth SYN_TOP=cj_link_guard SYN_FILES=rtl/router.f` |
+| Setup slack, cj_column_buffer alone (11,137 cells, 1,689 µm²) | no negative slack at 2,604 ps | met, worst slack +336 ps | `make synth SYN_TOP=cj_column_buffer SYN_FILES=rtl/router.f` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, the other 3 proved equivalent (next row) | `make mutants` |
 | Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), with the three counterexample checks | `make formal` |
 | Flop bits outside every clock gate that load in every cycle | only the structures listed in the specification, section "Idle power" | 20 bits, the time base and the reset synchronizer, both listed. The listed sleep-time base (32 bits) and 12,803 more bits outside the gates have a load enable | `make gatecheck` |
