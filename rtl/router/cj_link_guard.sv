@@ -41,7 +41,9 @@ module cj_link_guard #(
   assign ready_o = port_ready_i || discard;
   assign drain = flit_i.valid && ready_o;
   assign tail_out = drain && flit_i.tail;
-  assign drop_o = drain && discard && flit_i.head;
+  // A head taken in the cycle the pin falls, before the state follows, is lost at the output
+  // port and counts as discarded too
+  assign drop_o = drain && flit_i.head && (discard || !link_up_i);
 
   always_comb begin
     flit_o = flit_i;
