@@ -127,13 +127,14 @@ module tb;
     end
     if (port_flit.valid && port_flit.data !== drain_flit.data) error("flit changed on its way");
     take = drain_flit.valid && (port_ready || discard);
-    if (drop !== (take && discard && drain_flit.head)) error($sformatf("drop=%b", drop));
+    // A head taken while the pin is already low never reaches the link, so it counts as dropped
+    if (drop !== (take && drain_flit.head && (discard || !link_up))) error($sformatf("drop=%b", drop));
     if (port_flit.valid && !queue[0].current) begin
       error($sformatf("packet %0d, committed before the link came up, reaches the link", queue[0].id
             ));
     end
     if (take) begin
-      if (discard && drain_flit.head) packets_dropped++;
+      if ((discard || !link_up) && drain_flit.head) packets_dropped++;
       if (discard && !drain_flit.head && queue[0].head_sent) begin
         packets_cut++;
         queue[0].head_sent = 0;
