@@ -23,7 +23,7 @@ module cj_syn_counters #(
     input  logic              [NumPorts-1:0] flit_out_i,
     input  logic              [NumPorts-1:0] sleep_req_i,
     input  logic              [NumPorts-1:0] sleep_ack_i,
-    input  logic              [NumPorts-1:0] route_drop_i,
+    input  logic              [2*NumPorts-1:0] route_drop_i,
     input  logic              [NumPorts-1:0] bellow_conflict_i,
     input  logic              [NumPorts-1:0] progressive_i
 );
@@ -34,6 +34,7 @@ module cj_syn_counters #(
   logic                late;
   logic                decerr;
   logic                lifetime_drop;
+  logic                cut;
   logic                route_drop;
   logic                rsp_route_drop;
   logic                nonminimal;
@@ -63,7 +64,8 @@ module cj_syn_counters #(
       .drained_o             (drained),
       .event_rsp_route_drop_o(rsp_route_drop),
       .estimate_i            (estimate_i),
-      .event_nonminimal_o    (nonminimal)
+      .event_nonminimal_o    (nonminimal),
+      .cut_event_o           (cut)
   );
 
   // The one endpoint stands in for all of them, so the shared sums see flops on every input
@@ -91,7 +93,8 @@ module cj_syn_counters #(
       .timeout_i        ({NumTerms{timeout}}),
       .late_response_i  ({NumTerms{late}}),
       .decode_error_i   ({NumTerms{decerr}}),
-      .lifetime_drop_i  ({NumTerms{lifetime_drop}})
+      .lifetime_drop_i  ({NumTerms{lifetime_drop}}),
+      .cut_packet_i     ({NumTerms{cut}})
   );
 
 endmodule

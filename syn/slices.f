@@ -1,3 +1,5 @@
 -f rtl/cj_dfr.f
 syn/cj_syn_counters.sv
 syn/cj_syn_progressive.sv
+syn/cj_syn_alloc.sv
+syn/cj_syn_drain.sv
