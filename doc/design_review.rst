@@ -21,8 +21,9 @@ covers it yet.
      - Endpoints write heavily to each other. A three-flit write request has sent its head and waits for VC 0
        credits. With whole-packet injection and round robin between classes no response flit can go, target
        tables and ejection buffers fill with requests, and the two classes wait on each other.
-     - The network interface interleaves flit by flit between VCs, each flit checking its own VC's credit,
-       with separate staging per class.
+     - First fixed by interleaving flit by flit between VCs. Under cut-through a packet is injected only
+       with credits for all its flits, so it never holds the link while it waits, and staging stays
+       separate per class.
      - ep_target_netif (VC 0 starved inside a packet while responses leave), endpoint_level (storm scenario:
        cross writes with memory stalls and small credit pools under a cycle watchdog)
    * - D2
@@ -30,8 +31,8 @@ covers it yet.
      - Idle time 2. A flit sits in a column buffer, or a body arrives after its head has left, while the idle
        timer expires. Only a VC-allocation request woke the port, so the flit waits in a sleeping port
        forever.
-     - The port is busy while an output VC is held, a flit for it is in the crossbar or transmit register,
-       an allocation request names it or a receive register holds a head for it. The timer stays clear until
+     - The port is busy while a packet is committed to it, a flit for it is in the crossbar or transmit
+       register, an allocation request names it or a receive register holds a head for it. The timer stays clear until
        the handshake is back to both low.
      - router_level (expiry scenario, idle times 1 and 2)
    * - D3
@@ -83,8 +84,8 @@ covers it yet.
      - Inputs A and B share a row. B's packet owns output VC (X, v) and its body waits for the switch. A's
        older head also needs (X, v), wins the row stage on age every cycle and is cancelled by VC allocation
        every time. A held head could also block a response head behind it.
-     - Non-speculative requests beat speculative ones at every stage, and a head whose output VC is held is
-       offered neither to VC allocation nor speculatively to the switch.
+     - Non-speculative requests beat speculative ones at every stage. Under cut-through no output VC is
+       held, so the case is gone, and the liveness of allocated heads stays asserted.
      - alloc
    * - D10
      - high
@@ -159,3 +160,95 @@ covers it yet.
      - The input port stamps each head at buffer write and the output port adds (time - stamp) at the
        transmit register. The timeout rule includes the fixed pipeline cycles of the longest path.
      - router_level (age check on every head, wake scenario)
+
+Cut-through revision
+--------------------
+
+The router moved from wormhole switching to virtual cut-through at packet level because the first build
+missed its throughput targets. The revised plan was reviewed by one reviewer who had no part in it (C1 to
+C4), and the unit contract that the RTL was built to was reviewed again before integration (C5 to C10).
+The contract review came while the units were being written, so its fixes were checked against the RTL
+afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 37 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - C1
+     - high
+     - Router U is reset after sending a three-flit write's head to R. R has granted the head, drawn three
+       credits and sent it on. The data flits never come, so R's input and output stay in that packet and
+       everything behind it hangs. On the transmit side, packets committed before the far end's reset go
+       out after link-up against stale credits.
+     - When link-up falls mid-packet the input completes the packet with filler flits, forwarded to the
+       endpoint, which drops and counts it. The output's link guard discards what is committed to it while
+       the link is down and keeps discarding after link-up until none is left, before its counts go live.
+     - input_port (fillers), link_guard, router_level (linkdown), group_level (neighbour reset)
+   * - C2
+     - high
+     - The terminal credit manager sees one shared pool with a class share while the ejection buffer has a
+       fixed pool per class. With the target table full it admits 33 request flits where the buffer holds 25.
+     - On a terminal output the caps are fixed at 16 per class, so the credit manager is an exact model of
+       the ejection buffer (three flits per VC and 16 per class).
+     - credit_mgr (depth 50, caps 16), endpoint_level (arrival assertion), group_level (hot spot with a
+       stalled memory)
+   * - C3
+     - high
+     - Terminal input 0 of two routers each offers its oldest head, a request whose output VC has no credits
+       because the far target table is full. The responses that would free it queue behind at the same
+       inputs and are never offered.
+     - An input offers only heads whose output VC is ready, from registered ready bits of the credit
+       managers, and the output still checks before it draws.
+     - alloc, group_level (two routers with full target tables)
+   * - C4
+     - medium
+     - A timed-out write W1 is still at the memory when a newer write W2 to the same line arrives under
+       another ID, and the memory finishes W1 last.
+     - Already built: the target holds a write while an older write to the same line is outstanding.
+     - ep_target_netif, group_level (overwrite)
+   * - C5
+     - high
+     - A head is granted by the switch in cycle t while its input's pick for cycle t + 1 is made from
+       candidates that still show it, so the same head is picked and granted again and the next flit of the
+       VC leaves on its credits.
+     - The input port pops in the grant cycle, so its send state and candidates are current in t + 1, and the
+       switch input pick is formed with and without the VC it holds, the late head grant choosing between
+       the two.
+     - alloc (back-to-back packets, assertion that a granted VC is not picked again)
+   * - C6
+     - high
+     - Link-up rises and the first flush cycle still shows the ready bits of the down state. A head drawn in
+       that cycle is never counted, the guard goes live, and the packet leaves without credits.
+     - No VC is ready while flushing (decoded from the guard's state, not registered), and the flush ends only
+       in a cycle with nothing committed and no draw.
+     - link_guard, credit_mgr
+   * - C7
+     - medium
+     - If the input port popped a cycle after the grant, a three-flit packet would take five cycles at its
+       input, which caps an input below 0.75 flits per cycle.
+     - The pop is in the grant cycle, body flits follow from the send state, and the next head of a VC is a
+       candidate while its predecessor's last flits leave. A three-flit packet takes three cycles.
+     - input_port (back-to-back packets of one VC), router_level (throughput)
+   * - C8
+     - medium
+     - The contract's stage list adds up to a hop of nine cycles after the receive cycle, ten if the guard
+       registers the flit.
+     - The allocation stages stay as they were, and the guard is a discard select in front of the transmit
+       register, with no register on the flit path.
+     - router_level (latency, progressive)
+   * - C9
+     - medium
+     - A head is dropped at receive because its output is down, and link-up falls before its body arrives.
+       Filler flits are queued for it with no head in front of them, and the VC never drains.
+     - A dropped packet owes no flits, so no filler is made for it.
+     - input_port (down-port drop with the link falling)
+   * - C10
+     - low
+     - Column room read from a register that lags one grant lets a second head into a nearly full column.
+     - The reservation count is updated in the grant cycle, so ``col_free`` is exact in the next one.
+     - crossbar

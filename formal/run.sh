@@ -21,7 +21,7 @@ if [ $# -gt 0 ]; then
     case $name in M[0-9]*) proofs+=("$name") ;; *) properties+=("$name") ;; esac
   done
 fi
-declare -A control=([M014]=M012 [M023]=M022 [M028]=M029)
+declare -A control=([M014]=M032 [M023]=M022 [M028]=M029)
 
 # The sby tasks of each property proof, the tasks that run on the planted fault, and the fault
 # itself as file, old line and new line
