@@ -1,7 +1,7 @@
 [options]
 mode prove
 multiclock on
-depth 4
+depth 8
 timeout 600
 
 [engines]
