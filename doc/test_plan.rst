@@ -548,7 +548,7 @@ only with ``write_valid``, as the one here does. M028 holds only
 at 32 ports. With fewer, the mutant would accept a role for port ``num_ports``, so it is not equivalent in
 such a configuration, but cj_regs is built at the product size only.
 
-Each set-up also runs once with a mutant of the same unit that its test kills (M012 for M014, M022 for
+Each set-up also runs once with a mutant of the same unit that its test kills (M032 for M014, M022 for
 M023, M029 for M028), and that run must end in a counterexample. This shows that the miter can see a
 difference at all.
 
