@@ -603,3 +603,45 @@ registers          each PSLVERR cause, ``INT_STATUS`` clear meeting an event, ac
                    configuration unchanged until the cycle after PREADY, sleep acknowledge rising in the cycle
                    the request falls, cancelled sleep
 =================  ========================================================================================
+
+Build system
+------------
+
+``make test`` builds every test under ``dv/`` (a folder with a ``test.f`` file list) and runs one job per line
+of its ``run.args``. Tests whose ``test.f`` files are equal share one build, so a new scenario costs no compile.
+``make test TESTS="<folders>"`` runs a selection. Product-size unit and router tests that take 10 to 40 minutes
+to compile are listed in ``dv/product_tests.txt`` and run by ``make test-product`` instead. The group test is
+at the product size too, but it builds one node as a Verilator hierarchical block (``dv/top/group_node.sv``)
+and links it four times.
+
+Every check script hands its work to make as a list of jobs. ``JOBS`` sets the number of job slots (the core
+count by default), and under ``make -j`` the scripts take their slots from the calling make, so in
+``.ci/run`` lint, test, elaboration, mutants, formal and the gate check share the cores. Builds with the
+largest file lists start first and their runs are queued ahead of the others, so the group test's build
+starts at once.
+
+Tests compile their C++ at -O0, and a ``test.f`` may pass make variables to its own compile with Verilator's
+``-MAKEFLAGS`` option (the group test compiles the per-cycle code at -O1, because its runs cost more than its
+build). The compiles go through ccache with the cache in ``$(BUILD)/ccache``, so a clean clone with an empty
+``HOME`` works, and Verilator splits the model into files of about 4,000 statements, so a mutant recompiles
+only the few files its line changes. Every split file includes the model headers through a precompiled
+header. The slow half of each model gets a define of no other use (``CJ_SLOW_HALF``), because otherwise the
+two precompiled headers would share one cache key and every rebuild would miss on half of the files.
+
+Each mutant is applied to a copy of the tree of its own, built and run with the lines of ``run.args``. Once
+one of its runs has failed, the runs not yet started are skipped and the runs in progress are stopped. Runs
+listed in ``dv/expected_fail.txt`` fail on the unchanged tree, so a mutant skips them and the baseline of a
+test ignores them. Only a failing run kills a mutant, and the testbench's cycle watchdog counts as a failing
+run. A build error or the 1,200-second wall-clock limit of a run is reported as ``no-build`` or ``timeout``
+and fails ``make mutants``, as an unlisted survivor does. When ``test`` and ``mutants`` are goals of one make,
+as in ``.ci/run``, each mutant waits for make test's build of its configuration and takes make test's results
+as its baseline, so nothing is built or run twice.
+
+Every build, run, lint and elaboration job writes its wall and CPU time beside its log, and
+``scripts/cpu_times.sh build`` sums them per target. ``BUILD_LOCK=<file>`` makes every hierarchical build wait
+on that file with flock, for checkouts that share a machine.
+
+``make synth`` maps cj_dfr, or ``SYN_TOP`` from ``SYN_FILES``, to the ASAP7 cells and memory macros of the
+OpenROAD flow's platform with Yosys, buffers and sizes the netlist with OpenROAD's ``repair_design`` and times
+it with OpenSTA at the slow corner against the 2,604 ps clock. ``syn/slices.f`` adds timing slices that join
+units across a path the units alone cannot time. It runs outside CI.
