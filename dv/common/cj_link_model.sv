@@ -20,7 +20,9 @@ module cj_link_model
   int occupancy[MaxVcs];
   int delivered[MaxVcs];
   int returned[MaxVcs];
-  int position[MaxVcs];
+  int open_vc;
+  int position;
+  int pause_left;
   longint flit_due[$];
   flit_t flit_wire[$];
   cj_packet packet_wire[$];
@@ -50,11 +52,13 @@ module cj_link_model
       occupancy[v] = 0;
       delivered[v] = 0;
       returned[v]  = 0;
-      if (position[v] != 0) begin
-        void'(feed[PortIndex][v].pop_front());
-        position[v] = 0;
-      end
     end
+
+    // The rest of a packet cut by the restart is never sent
+    if (open_vc >= 0) void'(feed[PortIndex][open_vc].pop_front());
+    open_vc = -1;
+    position = 0;
+    pause_left = 0;
     flit_due.delete();
     flit_wire.delete();
     packet_wire.delete();
@@ -84,12 +88,13 @@ module cj_link_model
     cj_link_setting s;
     int candidates[$];
     int vc;
+    int length;
     cj_packet packet;
-    flit_t flit;
+    head_t head;
 
     s = setting[PortIndex];
     if (!rst_ni) begin
-      for (int v = 0; v < MaxVcs; v++) position[v] = 0;
+      open_vc = -1;
       clear_receive();
       clear_transmit();
       req_seen <= 1'b0;
@@ -109,8 +114,11 @@ module cj_link_model
 
       // Credits from the router input
       if (credit_i.valid) begin
-        if (!link_up_i) monitor.error($sformatf("%s: credit returned on VC %0d while link down", name(), credit_i.vc));
-        else begin
+        // The router registers link up, so a credit in the first cycle of link down is discarded
+        if (!link_up_i) begin
+          if (!link_seen)
+            monitor.error($sformatf("%s: credit returned on VC %0d while link down", name(), credit_i.vc));
+        end else begin
           returned[credit_i.vc]++;
           if (returned[credit_i.vc] > delivered[credit_i.vc])
             monitor.error($sformatf(
@@ -147,41 +155,67 @@ module cj_link_model
         pin_packet = null;
       end
 
-      // Launch one flit, choosing among the VCs that hold a credit
-      candidates.delete();
+      // Start a packet on a VC whose credits cover all of its flits
       if (link_up_i && !s.paused && ($urandom % 100) < s.send_percent) begin
-        for (int v = 0; v < s.num_vcs; v++)
-        if (feed[PortIndex][v].size() > 0 && credit_allows(occupancy, s.num_vcs, s.depth, s.pool_cap, v))
-          candidates.push_back(v);
-        if (candidates.size() > 0) begin
-          vc = candidates[$urandom%candidates.size()];
-          packet = feed[PortIndex][vc][0];
-          flit = packet.flits[position[vc]];
-          occupancy[vc]++;
-          flit_due.push_back(cycle + longint'(s.cable_delay));
-          flit_wire.push_back(flit);
-          packet_wire.push_back(packet);
-          index_wire.push_back(position[vc]);
-          position[vc]++;
-          if (position[vc] == packet.flits.size()) begin
-            void'(feed[PortIndex][vc].pop_front());
-            position[vc] = 0;
+        if (open_vc < 0) begin
+          candidates.delete();
+          for (int v = 0; v < s.num_vcs; v++)
+          if (feed[PortIndex][v].size() > 0 && packet_allows(
+                  occupancy, s.num_vcs, s.depth, s.class_cap, v, feed[PortIndex][v][0].flits.size()
+              ))
+            candidates.push_back(v);
+          if (candidates.size() > 0) begin
+            open_vc = candidates[$urandom%candidates.size()];
+            occupancy[open_vc] += feed[PortIndex][open_vc][0].flits.size();
+            position   = 0;
+            pause_left = 0;
+          end
+        end
+
+        // Next flit of the open packet, after any programmed pause
+        if (open_vc >= 0) begin
+          packet = feed[PortIndex][open_vc][0];
+          if (pause_left > 0) pause_left--;
+          else begin
+            flit_due.push_back(cycle + longint'(s.cable_delay));
+            flit_wire.push_back(packet.flits[position]);
+            packet_wire.push_back(packet);
+            index_wire.push_back(position);
+            position++;
+            if (position == packet.flits.size()) begin
+              void'(feed[PortIndex][open_vc].pop_front());
+              open_vc = -1;
+            end else if (packet.pause.exists(position)) begin
+              pause_left = packet.pause[position];
+            end
           end
         end
       end
 
-      // Flit from the router output
+      // Flit from the router output, whose head draws the credits of its whole packet
       if (flit_i.valid) begin
-        if (!link_up_i) monitor.error($sformatf("%s: flit sent while link down", name()));
-        if (sleep_req_i || sleep_ack_o)
-          monitor.error($sformatf(
-                        "%s: flit sent with sleep request %0b acknowledge %0b", name(), sleep_req_i, sleep_ack_o));
-        if (!credit_allows(out_occupancy, s.num_vcs, s.out_depth, s.out_pool_cap, int'(flit_i.vc)))
-          monitor.error($sformatf(
-                        "%s: flit sent on VC %0d without a credit (VC counts %p)", name(), flit_i.vc, out_occupancy));
-        out_occupancy[flit_i.vc]++;
-        buffered[flit_i.vc]++;
-        monitor.tx_flit(PortIndex, flit_i, cycle);
+        if (!link_up_i) begin
+          if (!link_seen) monitor.error($sformatf("%s: flit sent while link down", name()));
+        end else begin
+          if (sleep_req_i || sleep_ack_o)
+            monitor.error($sformatf(
+                          "%s: flit sent with sleep request %0b acknowledge %0b", name(), sleep_req_i, sleep_ack_o));
+          if (flit_i.head) begin
+            head   = head_t'(flit_i.data);
+            length = int'(head.length);
+            if (!packet_allows(out_occupancy, s.num_vcs, s.out_depth, s.out_class_cap, int'(flit_i.vc), length))
+              monitor.error($sformatf(
+                            "%s: %0d-flit packet sent on VC %0d without credits (VC counts %p)",
+                            name(),
+                            length,
+                            flit_i.vc,
+                            out_occupancy
+                            ));
+            out_occupancy[flit_i.vc] += length;
+          end
+          buffered[flit_i.vc]++;
+          monitor.tx_flit(PortIndex, flit_i, cycle);
+        end
       end
 
       // Downstream buffer releases with backpressure

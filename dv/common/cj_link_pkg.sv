@@ -11,6 +11,8 @@ package cj_link_pkg;
     int in_vc;
     flit_t flits[$];
     head_t head;
+    // Idle cycles the sending link model leaves before flit index
+    int pause[int];
 
     function new(int id);
       this.id = id;
@@ -23,7 +25,7 @@ package cj_link_pkg;
 
   class cj_link_setting;
     int depth;
-    int pool_cap[2];
+    int class_cap[2];
     int num_vcs;
     int cable_delay;
     int credit_delay;
@@ -37,14 +39,14 @@ package cj_link_pkg;
 
     // Downstream buffer behind the transmit side
     int out_depth;
-    int out_pool_cap[2];
+    int out_class_cap[2];
 
     function new();
       num_vcs = 6;
       depth = 64;
-      pool_cap = '{43, 43};
+      class_cap = '{34, 34};
       out_depth = 64;
-      out_pool_cap = '{43, 43};
+      out_class_cap = '{34, 34};
       cable_delay = 0;
       credit_delay = 0;
       send_percent = 100;
@@ -73,7 +75,7 @@ package cj_link_pkg;
   bit tx_idle[MaxPorts];
   int sleeps[MaxPorts];
 
-  // Credit rule of a buffer with one reserved flit per VC and a capped shared pool
+  // Wormhole credit rule with one reserved flit per VC, still used by the group testbench
   function automatic bit credit_allows(int occupancy[MaxVcs], int num_vcs, int depth, int pool_cap[2], int vc);
     int pool;
     int class_pool;
@@ -87,6 +89,24 @@ package cj_link_pkg;
       end
     end
     return pool < depth - num_vcs && class_pool < pool_cap[vc>=VcsPerClass];
+  endfunction
+
+  // Cut-through admission of an L-flit packet on VC vc: one reserved packet per VC, a shared
+  // pool of depth - 3 x num_vcs and a cap per class, with all L credits drawn at the head
+  function automatic bit packet_allows(int used[MaxVcs], int num_vcs, int depth, int class_cap[2], int vc, int length);
+    int pool;
+    int class_pool;
+    int count;
+    pool = 0;
+    class_pool = 0;
+    for (int v = 0; v < num_vcs; v++) begin
+      count = used[v] + (v == vc ? length : 0);
+      if (count > MaxPacketFlits) begin
+        pool += count - MaxPacketFlits;
+        if ((v >= VcsPerClass) == (vc >= VcsPerClass)) class_pool += count - MaxPacketFlits;
+      end
+    end
+    return pool <= depth - MaxPacketFlits * num_vcs && class_pool <= class_cap[vc>=VcsPerClass];
   endfunction
 
   function automatic int pending_flits(int port);

@@ -75,8 +75,8 @@ package cj_net_builder_pkg;
       end
 
       // Defaults of the register block
-      cfg.class_cap_local = {2{CountWidth'(43)}};
-      cfg.class_cap_global = {2{CountWidth'(379)}};
+      cfg.class_cap_local = {2{CountWidth'(34)}};
+      cfg.class_cap_global = {2{CountWidth'(370)}};
       cfg.mode = {ModeMinimal, ModeMinimal};
       cfg.idle_time = 16'd0;
       cfg.wake_latency = 16'd20;

@@ -15,6 +15,7 @@ package cj_router_scoreboard_pkg;
     bit started;
     bit done;
     longint arrival[$];
+    longint departure[$];
     longint head_out;
   endclass
 
@@ -37,11 +38,12 @@ package cj_router_scoreboard_pkg;
     int packets_dropped;
     int packets_cut;
     int flits_out;
+    int filler_flits;
     int age_low;
     int age_high;
     cj_packet_record records[int];
     cj_packet_record receiving[MaxPorts][MaxVcs];
-    cj_packet_record sending[MaxPorts][MaxVcs];
+    cj_packet_record sending[MaxPorts];
     int order[string][$];
     latency_t head_latency[string];
     latency_t tail_latency[string];
@@ -132,6 +134,11 @@ package cj_router_scoreboard_pkg;
     endfunction
 
     virtual function void link_down(int port, longint now);
+      // A packet in progress on the output is cut there, and its other flits are discarded
+      if (sending[port] != null) begin
+        sending[port].done = 1;
+        sending[port] = null;
+      end
       for (int v = 0; v < num_vcs; v++) begin
         if (receiving[port][v] != null) begin
           receiving[port][v].cut = 1;
@@ -246,10 +253,10 @@ package cj_router_scoreboard_pkg;
         return;
       end
 
-      // Head opens the packet on its output VC
+      // Head opens the packet on its output, which carries nothing else until the tail
       if (flit.head) begin
-        if (sending[port][vc] != null)
-          error($sformatf("port %0d VC %0d: head inside packet %0d", port, vc, sending[port][vc].packet.id));
+        if (sending[port] != null)
+          error($sformatf("port %0d: head on VC %0d inside packet %0d", port, vc, sending[port].packet.id));
         head = head_t'(flit.data);
         id   = int'(head.line[31:0]);
         if (!records.exists(id)) begin
@@ -273,27 +280,32 @@ package cj_router_scoreboard_pkg;
             break;
           end
         end
-        record.started = 1;
+        record.started  = 1;
         record.head_out = now;
-        sending[port][vc] = record;
+        sending[port]   = record;
         check_head(record, port, flit, now);
         hop = {role_name(record.packet.in_port), " to ", role_name(port)};
         last_head_latency = now - record.arrival[0];
         record_latency(0, hop, last_head_latency);
       end
 
-      record = sending[port][vc];
+      record = sending[port];
       if (record == null) begin
         error($sformatf("port %0d VC %0d: body flit outside a packet", port, vc));
         return;
       end
+      if (vc != record.expected_vc) begin
+        error($sformatf(
+              "port %0d: flit on VC %0d inside packet %0d on VC %0d", port, vc, record.packet.id, record.expected_vc));
+        return;
+      end
       index = record.sent;
+      record.departure.push_back(now);
 
-      // Compare with the flit that arrived, or the poisoned tail of a cut packet
+      // Compare with the flit that arrived, or with a filler flit completing a cut packet
       if (index < record.received) begin
         expected = record.packet.flits[index];
         expected.vc = VcWidth'(record.expected_vc);
-        if (record.cut && index == record.received - 1) expected.tail = 1'b0;
         if (flit.head != expected.head || flit.tail != expected.tail || flit.poison != expected.poison)
           error($sformatf(
                 "packet %0d flit %0d on port %0d: head/tail/poison %b%b%b, expected %b%b%b",
@@ -318,13 +330,15 @@ package cj_router_scoreboard_pkg;
                 ));
         if (index > 0 && index == record.packet.flits.size() - 1)
           record_latency(1, {role_name(record.packet.in_port), " to ", role_name(port)}, now - record.arrival[index]);
-      end else if (record.cut && index == record.received) begin
-        if (!(flit.tail && flit.poison && !flit.head && flit.data == '0))
+      end else if (record.cut && index < record.packet.flits.size()) begin
+        filler_flits++;
+        if (flit.head || !flit.poison || flit.data != '0 || flit.tail != (index == record.packet.flits.size() - 1))
           error($sformatf(
-                "packet %0d on port %0d: expected a zero poisoned tail after flit %0d, saw %b%b%b %h",
+                "packet %0d on port %0d: flit %0d should be a zero poisoned filler%s, saw head/tail/poison %b%b%b data %h",
                 record.packet.id,
                 port,
                 index,
+                index == record.packet.flits.size() - 1 ? " with tail" : "",
                 flit.head,
                 flit.tail,
                 flit.poison,
@@ -338,8 +352,8 @@ package cj_router_scoreboard_pkg;
 
       record.sent++;
       if (flit.tail) begin
-        sending[port][vc] = null;
-        if (!record.cut && record.sent != record.packet.flits.size())
+        sending[port] = null;
+        if (record.sent != record.packet.flits.size())
           error($sformatf(
                 "packet %0d on port %0d: tail after %0d of %0d flits",
                 record.packet.id,

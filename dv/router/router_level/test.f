@@ -5,5 +5,6 @@ dv/common/cj_net_builder.sv
 dv/common/cj_link_pkg.sv
 dv/common/cj_router_scoreboard.sv
 dv/common/cj_link_model.sv
+dv/common/cj_link_check.sv
 dv/top/group_quiet.sv
 dv/router/tb_router.sv

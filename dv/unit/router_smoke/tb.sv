@@ -50,6 +50,61 @@ module tb;
       .credit_used_o   (credit_used)
   );
 
+  // Link rule on every link, both directions
+  logic [CountWidth-1:0] in_depth[NumPorts];
+  logic [CountWidth-1:0] out_depth[NumPorts];
+  logic [1:0][CountWidth-1:0] in_cap[NumPorts];
+  logic [1:0][CountWidth-1:0] out_cap[NumPorts];
+  int unsigned rx_packets[NumPorts];
+  int unsigned rx_filled[NumPorts];
+  int unsigned tx_packets[NumPorts];
+  int unsigned tx_filled[NumPorts];
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      in_depth[p] = CountWidth'(port_depth(Cfg, p));
+      in_cap[p] = cfg.port[p].role == RoleGlobal ? cfg.class_cap_global : cfg.class_cap_local;
+      out_depth[p] = in_depth[p];
+      out_cap[p] = in_cap[p];
+      if (cfg.port[p].role == RoleTerminal) begin
+        out_depth[p] = CountWidth'(Cfg.eject_depth);
+        out_cap[p]   = {2{CountWidth'(16)}};
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_check
+    cj_link_check #(
+        .NumVcs(Cfg.num_vcs),
+        .Name  ($sformatf("input %0d", p))
+    ) rx_check (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .link_up_i  (link_up[p]),
+        .flit_i     (rx_flit[p]),
+        .credit_i   (rx_credit[p]),
+        .depth_i    (in_depth[p]),
+        .class_cap_i(in_cap[p]),
+        .packets_o  (rx_packets[p]),
+        .filled_o   (rx_filled[p])
+    );
+
+    cj_link_check #(
+        .NumVcs(Cfg.num_vcs),
+        .Name  ($sformatf("output %0d", p))
+    ) tx_check (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .link_up_i  (link_up[p]),
+        .flit_i     (tx_flit[p]),
+        .credit_i   (tx_credit[p]),
+        .depth_i    (out_depth[p]),
+        .class_cap_i(out_cap[p]),
+        .packets_o  (tx_packets[p]),
+        .filled_o   (tx_filled[p])
+    );
+  end
+
   // Clock-gate enables of the router, which must be low while it idles
   logic [4*NumPorts:0] gate_enable;
   assign gate_enable = {
@@ -141,10 +196,10 @@ module tb;
     end
     want = expected[o].pop_front();
     if (tx_flit[o].head !== want.head || tx_flit[o].tail !== want.tail ||
-        32'(tx_flit[o].vc) != expected_vc[o][0]) begin
-      $error("cycle %0d output %0d flags head %b tail %b vc %0d, expected %b %b %0d", cycle, o,
-             tx_flit[o].head, tx_flit[o].tail, tx_flit[o].vc, want.head, want.tail,
-             expected_vc[o][0]);
+        tx_flit[o].poison !== want.poison || 32'(tx_flit[o].vc) != expected_vc[o][0]) begin
+      $error("cycle %0d output %0d flags head %b tail %b poison %b vc %0d, expected %b %b %b %0d",
+             cycle, o, tx_flit[o].head, tx_flit[o].tail, tx_flit[o].poison, tx_flit[o].vc,
+             want.head, want.tail, want.poison, expected_vc[o][0]);
       errors++;
     end
     if (want.head) begin
@@ -194,6 +249,7 @@ module tb;
   endtask
 
   int sleeps_seen;
+  int drops_seen;
   int latency_bound;
   int wakes_seen;
   localparam int WakeLatency = 4;
@@ -244,6 +300,7 @@ module tb;
         if (rx_credit[o].valid) credits_back[o]++;
         if (sleep_event[o]) sleeps_seen++;
         if (wake_event[o]) wakes_seen++;
+        if (drop_event[o]) drops_seen++;
       end
       for (int o = 0; o < NumPorts; o++) begin
         tx_credit[o] = '0;
@@ -315,8 +372,8 @@ module tb;
     cfg.localport[1][0] = 5'd2;
     cfg.owner[0].router = 4'd0;
     cfg.owner[0].port = 5'd6;
-    cfg.class_cap_local = {10'd43, 10'd43};
-    cfg.class_cap_global = {10'd379, 10'd379};
+    cfg.class_cap_local = {10'd34, 10'd34};
+    cfg.class_cap_global = {10'd370, 10'd370};
     cfg.idle_time = 16'd0;
     cfg.enable = 1'b1;
     rx_flit = '0;
@@ -325,6 +382,7 @@ module tb;
     link_up = '0;
     foreach (credits_owed[p]) credits_owed[p] = 0;
     sleeps_seen = 0;
+    drops_seen = 0;
     latency_bound = 9;
     wakes_seen = 0;
     foreach (credits_back[p]) credits_back[p] = 0;
@@ -401,7 +459,7 @@ module tb;
     cfg.idle_time = 16'd0;
     repeat (10) @(negedge clk);
 
-    // Phase 3, output 1 link down: its flits are taken and dropped
+    // Phase 3, output 1 link down: the packet is dropped whole at receive, counted and credited
     link_up[1] = 1'b0;
     repeat (3) @(negedge clk);
     packets.push_back(make_packet(3, 1, 3, 3, node(0, 0, 1), 1));
@@ -409,6 +467,10 @@ module tb;
     send_packet(packets[$]);
     repeat (30) @(negedge clk);
     check_quiet("link down");
+    if (drops_seen != 1) begin
+      $error("%0d drops for one packet sent toward a link that is down", drops_seen);
+      errors++;
+    end
     link_up[1] = 1'b1;
     repeat (5) @(negedge clk);
 
@@ -464,6 +526,44 @@ module tb;
       send_packet(packets[$]);
       repeat (30) @(negedge clk);
       check_quiet("after restart");
+
+      // The rest of the cut packet and the late head count once each
+      if (drops_seen != 3) begin
+        $error("%0d drops after the restarts, expected 3", drops_seen);
+        errors++;
+      end
+    end
+
+    // Phase 5, input 2 goes down after a head: output 3 gets the packet completed with fillers
+    begin
+      packet_t cut;
+      flit_t   filler;
+      cut = make_packet(2, 3, 1, 3, node(0, 1, 0), 0);
+      queue_expected(cut);
+      credits_owed[2] -= 2;
+      for (int f = 1; f < 3; f++) begin
+        filler = '0;
+        filler.valid = 1'b1;
+        filler.poison = 1'b1;
+        filler.tail = f == 2;
+        filler.vc = cut.flits[f].vc;
+        expected[3][expected[3].size()-3+f] = filler;
+      end
+      rx_flit[2] = cut.flits[0];
+      sent_cycle[3].push_back($time / 10);
+      @(negedge clk);
+      rx_flit[2] = '0;
+      repeat (14) @(negedge clk);
+      link_up[2] = 1'b0;
+      repeat (6) @(negedge clk);
+      link_up[2] = 1'b1;
+      repeat (30) @(negedge clk);
+      check_quiet("filler flits");
+      if (tx_filled[3] != 1) begin
+        $error("output 3 link check saw %0d packets completed with fillers, expected 1",
+               tx_filled[3]);
+        errors++;
+      end
     end
 
     check_quiet("end");

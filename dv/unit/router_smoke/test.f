@@ -1,3 +1,4 @@
 -f rtl/router.f
 dv/common/cj_test_cfg_pkg.sv
+dv/common/cj_link_check.sv
 dv/unit/router_smoke/tb.sv
