@@ -495,6 +495,11 @@ module tb;
         @(negedge clk);
       end
       rx_flit[4] = '0;
+      repeat (20) @(negedge clk);
+      if (drops_seen != 2) begin
+        $error("%0d drops after the packet cut on output 3, expected 2", drops_seen);
+        errors++;
+      end
 
       late = make_packet(5, 2, 1, 3, node(0, 1, 1), 1);
       credits_owed[5] += 3;
@@ -504,7 +509,7 @@ module tb;
       @(negedge clk);
       rx_flit[5] = '0;
 
-      // The head must win switch allocation (cycle 5) before the link comes back
+      // The head reaches its input while output 2 is down, and its body after the link is back
       repeat (4) @(negedge clk);
       link_up[2] = 1'b1;
       for (int f = 1; f < 3; f++) begin
@@ -527,9 +532,8 @@ module tb;
       repeat (30) @(negedge clk);
       check_quiet("after restart");
 
-      // The rest of the cut packet and the late head count once each
       if (drops_seen != 3) begin
-        $error("%0d drops after the restarts, expected 3", drops_seen);
+        $error("%0d drops after the late head for output 2, expected 3", drops_seen);
         errors++;
       end
     end
