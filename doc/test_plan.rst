@@ -22,21 +22,29 @@ bellow_mem       cj_bellow_mem                    every read returns the last da
                                                   forwarding from the bellow, one write and one read per cycle
 input_port       cj_input_port                    per-VC order and packet integrity, credits returned once per
                                                   flit, reserved-plus-pool and class caps, head rewrite, drops for
-                                                  disabled ports, discard while link is down, poisoned tails, bank
-                                                  stress with one VC blocked and another streaming
+                                                  disabled and down ports, discard while link is down, filler
+                                                  flits, candidate behind an open packet, send state, packets of
+                                                  one VC back to back, bank stress with one VC blocked and another
+                                                  streaming
 alloc            cj_vc_alloc, cj_switch_alloc     one grant per output VC and per (row, output), no grant without
                                                   a credit flag in the cycle before, column slot or against avoid,
                                                   held VCs never offered, the row-starvation case of the design
                                                   review, liveness bound
-crossbar         cj_crossbar                      flits leave each output in grant order, nothing lost or
-                                                  duplicated, column buffers never overflow
-credit_mgr       cj_credit_mgr                    counts stay between 0 and B, several draws in one cycle never
-                                                  overdraw, class caps, credits while asleep, hold at initial
-                                                  counts while link is down
-credit_ahead     cj_credit_mgr (``CheckAhead``)   as credit_mgr, with every draw made from the flags of the cycle
-                                                  before, as the router's switch allocator draws
-ugal             cj_ugal, cj_progressive,         every estimate against the formula two cycles later, saturation
-                 cj_ep_route                      and penalty, each re-evaluation (candidate, tie, divert) and each
+crossbar         cj_crossbar                      packets of 1 to 3 flits from several rows, with gaps between
+                                                  their flits, leave each output whole and in head-grant order with
+                                                  no flit between head and tail, idle exactly while the next flit of
+                                                  the open packet is missing, nothing lost, column room for 3 flits
+credit_mgr       cj_credit_mgr                    ready bits exact every cycle against the credit rule, counts
+                                                  between 0 and B, random 1 to 3 flit packets only when allowed,
+                                                  class caps and pool, delayed credits, link down, flush and up,
+                                                  buffer size and caps changed on a drained port, far buffer never
+                                                  overfilled, clock gate on its own enable
+link_guard       cj_link_guard                    link state against a model of down, flush and up, link falling
+                                                  in the middle of a packet, flush after the rise until nothing
+                                                  committed is left, committed flag, one drop per discarded head
+ugal             cj_ugal, cj_progressive,         every estimate against the formula two cycles later, saturation,
+                 cj_ep_route                      penalty and a link not up read as full, each re-evaluation
+                                                  (candidate, tie, divert, no port whose link is not up) and each
                                                   source decision (mode, same group, N < 3, drops, UGAL-L compare,
                                                   progressive mark), intermediate never source or destination and
                                                   drawn about evenly, with 2, 3, 9, 17 and 129 groups
@@ -113,9 +121,15 @@ that returns responses in random order, late, with wrong incarnation or generati
 reference model decides every response.
 
 endpoint_level joins three cj_endpoint instances through a network model that plays the router, with AXI
-master and memory models and a reference model that decides every response. Its scenarios cover random
-bursts of every type, the cross-write storm, interleaved-VC ejection, a table full with one ID, timeouts,
-stale incarnations, decode errors and resets under traffic. Two random runs have the memories interleave the
+master and memory models and a reference model that decides every response. The network model checks on
+every injection link that packets are whole, that their flits come on consecutive cycles and that the head
+has credits for the whole packet under the 3-per-VC rule. Toward each endpoint it sends whole packets under
+the terminal rule (3 flits per VC and 16 per class). Its scenarios cover random bursts of every type, the
+cross-write storm (which must see responses sent while requests are at their class cap), the request class
+at a cap of 6 at injection with responses still injected (classcap), packets of two initiators alternating
+between VCs, a table full with one ID, timeouts, packets cut with poisoned fillers (each counted once on
+``cut_event_o`` and timed out at its initiator), stale incarnations, decode errors and resets under
+traffic. Two random runs have the memories interleave the
 read data of many IDs (16 with whole-line writes, and 32 with bursts of up to 64 beats and slow credits) at
 memory latencies of up to 120 and 300 cycles. The decode-error run must see AW and AR waiting together with
 decode errors, and counts each of them. endpoint_power shares its
@@ -126,8 +140,9 @@ answers out of order with random backpressure and error codes. With ``+mem_inter
 also interleaves the read data of up to eight IDs beat by beat. With ``+park`` a later phase fills the whole
 target table with reads whose first beats are parked while VC 3 credits are held back, then sends the last
 beats in random order before the credits return. It checks lifetime drops, the same-line write
-hold at the memory port, per-VC ejection reassembly, flit-by-flit injection across classes, and route drops
-of a request and a response in the same cycle, each counted.
+hold at the memory port, whole-packet injection with credits drawn at the head, responses passing
+requests that wait between packets for VC 0 credits, cut packets with poisoned body and tail flits (each
+reported once), and route drops of a request and a response in the same cycle, each counted.
 
 netif_age holds request heads in each queue of the network interface for up to 300,000 cycles: in
 injection staging behind withheld credits, in the queue to the target while the target is kept from taking
@@ -432,15 +447,31 @@ frees only an entry whose response is complete, with the generation it was given
 
 The burst lists, the list tail file and the burst counters decide only when bursts become ready and can hold
 a free back, so the harness cuts their results into free inputs. This allows more behaviour than the RTL has,
-so the proof still holds for it. Unlike the other two, this proof is bounded. abc pdr proved 19 of the 24
+so the proof still holds for it. Unlike the others, this proof is bounded. abc pdr proved 19 of the 24
 assertions but had not closed the rest after 15 minutes, so ``make formal`` runs a bounded check of 12 cycles
 from reset. In 12 cycles an entry can be allocated, answered, freed and allocated again with its next
 generation, but the table cannot fill and the timeout sweep never fires, so the race between a response
 head and the sweep is left to the track_reorder runs.
 
+The credit manager is proved on one port with two VCs (``CreditCfg``), both of the request class. The
+harness picks a buffer size B between 6 and 14 flits and a class cap of at most B - 5 at the start and holds
+them. The link state changes freely. A sender draws at most one packet of 1 to 3 flits per cycle, and only on
+a VC whose ready bit is set. The receiving buffer takes the whole packet at its head, forwards one flit per
+cycle from either VC, and puts each forwarded flit's credit into a lane, which returns one credit per cycle
+of either VC after any delay. While the link is not up, the buffer and the lane are emptied and the credit
+lane carries garbage. The properties are:
+
+* ``used[v]`` equals the flits of VC v in the buffer plus its credits in the lane,
+* every count stays between 0 and B,
+* the buffer never holds more than B flits, its pool use stays within B - 6 and within the class cap.
+
+The planted fault drops the drawing VC's own held flits from its next ready bit, so a VC that already holds
+a packet may draw a second one into a full pool. The bounded run finds it at step 5.
+
 =========  ===========================================  ==============  ===================  =========
 Proof      Design and size                              Engine          Result               Time
 =========  ===========================================  ==============  ===================  =========
+credit     cj_credit_mgr, 2 VCs, B from 6 to 14         abc pdr         proved (unbounded)   310 s
 bellow     cj_bellow_mem, 8 slots, 5-bit data, last     abc pdr         proved (unbounded)   10 s
            write of one slot
 bellow     cj_bellow_mem, 8 slots, two VCs in order     abc pdr         proved (unbounded)   20 s
@@ -465,6 +496,9 @@ Checker                Bound into                   Assertions
 ``cj_track_check``     cj_ep_track (track_reorder)  ``a_tag_unique``, ``a_next_generation``,
                                                     ``a_accept_own_tag``, ``a_write_own_slot``,
                                                     ``a_live_holds_entry``
+``cj_credit_check``    credit_mgr testbench         ``a_conserved`` (flits on the link counted too),
+                                                    ``a_count_bound``, ``a_receiver_fits``,
+                                                    ``a_receiver_pool``, ``a_receiver_class``
 =====================  ===========================  ======================================================
 
 Mutant equivalence proofs
@@ -529,9 +563,9 @@ R1     stale response after reset            a response with the previous incarn
 R2     link restart overflow                 link-up falls with flits buffered and in the crossbar, then rises   input_port,
                                              only after both ends report ready. Credits must restart at their    credit_mgr,
                                              initial counts and no flit from before may appear                   router_level
-R3     cut packet holding VCs                link-up falls mid-packet on several VCs, with and without buffered   input_port
-                                             body flits. Each gets one poisoned tail and later packets on the
-                                             same output VC must pass
+R3     cut packet holding VCs                link-up falls mid-packet with one and with two flits missing, with  input_port
+                                             and without flits of the VC buffered. The packet must be completed
+                                             with filler flits and later packets on the same VC must pass
 R4     timed-out write at the memory port    two writes to one line arrive while the memory stalls the first.    ep_target_netif
                                              The second must not be issued until the first completes
 R5     age missing the wake wait             a head waits in a column buffer for a sleeping output, and its age  router_level
