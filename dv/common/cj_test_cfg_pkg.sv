@@ -13,7 +13,7 @@ package cj_test_cfg_pkg;
         loop_port: 7,
         shallow_depth: 64,
         deep_depth: 512,
-        eject_depth: 40,
+        eject_depth: 50,
         column_depth: 8,
         subswitch: 4,
         track_entries: 512,

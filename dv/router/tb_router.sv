@@ -27,6 +27,7 @@ module tb;
   logic drained;
   logic [NumPorts-1:0] link_ready;
   logic [NumPorts-1:0] drop_event;
+  logic [NumPorts-1:0] discard_event;
   int drop_events;
 
   // Scoreboard that also knows the progressive re-evaluation. With exact set it decides each
@@ -195,12 +196,13 @@ module tb;
       .link_ready_o(link_ready),
       .drained_o(drained),
       .drop_event_o(drop_event),
+      .discard_event_o(discard_event),
       .divert_event_o(divert_event)
   );
 
   always @(posedge clk) begin
     if (!rst_n) drop_events <= 0;
-    else drop_events <= drop_events + $countones(drop_event);
+    else drop_events <= drop_events + $countones(drop_event) + $countones(discard_event);
   end
 
   logic [NumPorts-1:0] divert_event;

@@ -35,15 +35,27 @@ module cj_link_guard #(
   logic                          discard;
   logic                          drain;
   logic                          tail_out;
+  logic                          lost;
+  logic                          counted_q;
 
   // Drain side
   assign discard = flit_i.valid && state_q != LinkUp;
   assign ready_o = port_ready_i || discard;
   assign drain = flit_i.valid && ready_o;
   assign tail_out = drain && flit_i.tail;
-  // A head taken in the cycle the pin falls, before the state follows, is lost at the output
-  // port and counts as discarded too
-  assign drop_o = drain && flit_i.head && (discard || !link_up_i);
+  // Each packet that loses a flit counts once, at its first lost flit. That is its head, or a body
+  // flit when the link fell after the head had gone. A flit taken in the cycle the pin falls,
+  // before the state follows, is lost at the output port.
+  assign lost   = discard || !link_up_i;
+  assign drop_o = drain && lost && !counted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= 1'b0;
+    end else if (drain) begin
+      counted_q <= !flit_i.tail && (counted_q || lost);
+    end
+  end
 
   always_comb begin
     flit_o = flit_i;

@@ -57,6 +57,7 @@ module tb;
     longint ready_cycle[$];
     bit     current;
     bit     head_sent;
+    bit     counted;
   } packet_t;
 
   packet_t     queue           [$];
@@ -101,6 +102,7 @@ module tb;
   task automatic check_and_advance(input bit new_link_up, input bit new_draw);
     bit discard;
     bit take;
+    bit lost;
     int committed_start = model_committed;
 
     // Registered outputs
@@ -127,14 +129,19 @@ module tb;
     end
     if (port_flit.valid && port_flit.data !== drain_flit.data) error("flit changed on its way");
     take = drain_flit.valid && (port_ready || discard);
-    // A head taken while the pin is already low never reaches the link, so it counts as dropped
-    if (drop !== (take && drain_flit.head && (discard || !link_up))) error($sformatf("drop=%b", drop));
+    // A flit taken while the pin is already low never reaches the link. Every packet that loses a
+    // flit counts once, at the first one it loses.
+    lost = discard || !link_up;
+    if (drop !== (take && lost && !queue[0].counted)) error($sformatf("drop=%b", drop));
     if (port_flit.valid && !queue[0].current) begin
       error($sformatf("packet %0d, committed before the link came up, reaches the link", queue[0].id
             ));
     end
     if (take) begin
-      if ((discard || !link_up) && drain_flit.head) packets_dropped++;
+      if (lost && !queue[0].counted) begin
+        packets_dropped++;
+        queue[0].counted = 1;
+      end
       if (discard && !drain_flit.head && queue[0].head_sent) begin
         packets_cut++;
         queue[0].head_sent = 0;
@@ -159,6 +166,7 @@ module tb;
       packet.drained = 0;
       packet.current = model_state == LinkUp;
       packet.head_sent = 0;
+      packet.counted = 0;
       at = cycle + 2 + $urandom_range(0, latency);
       for (int f = 0; f < packet.length; f++) begin
         packet.ready_cycle.push_back(at);

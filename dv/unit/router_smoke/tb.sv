@@ -24,6 +24,7 @@ module tb;
   logic [NumPorts-1:0] wake_event;
   logic [NumPorts-1:0] conflict_event;
   logic [NumPorts-1:0] drop_event;
+  logic [NumPorts-1:0] discard_event;
   logic [NumPorts-1:0][Cfg.num_vcs-1:0][CountWidth-1:0] credit_used;
 
   cj_router #(
@@ -47,6 +48,7 @@ module tb;
       .wake_event_o    (wake_event),
       .conflict_event_o(conflict_event),
       .drop_event_o    (drop_event),
+      .discard_event_o (discard_event),
       .credit_used_o   (credit_used)
   );
 
@@ -301,6 +303,7 @@ module tb;
         if (sleep_event[o]) sleeps_seen++;
         if (wake_event[o]) wakes_seen++;
         if (drop_event[o]) drops_seen++;
+        if (discard_event[o]) drops_seen++;
       end
       for (int o = 0; o < NumPorts; o++) begin
         tx_credit[o] = '0;
