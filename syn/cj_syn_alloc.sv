@@ -1,5 +1,7 @@
 // Timing slice of cj_router: VC allocation with every output's credit manager, which closes the
-// loop from the ready bits through the output pick and the draw back into the ready bits
+// loop from the ready bits through the output pick and the draw back into the ready bits. The link
+// state and the per-port configuration come from flops in the router (the link guards and cj_regs),
+// so they are registered here too.
 module cj_syn_alloc #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -21,10 +23,26 @@ module cj_syn_alloc #(
     output logic [NumPorts-1:0] active_o
 );
 
-  logic [NumPorts-1:0][NumVcs-1:0] ready;
-  logic [NumPorts-1:0][NumVcs-1:0] draw;
-  logic [NumPorts-1:0][       1:0] draw_length;
-  logic [NumPorts-1:0]             slice_active;
+  logic                [NumPorts-1:0][    NumVcs-1:0]                 ready;
+  logic                [NumPorts-1:0][    NumVcs-1:0]                 draw;
+  logic                [NumPorts-1:0][           1:0]                 draw_length;
+  logic                [NumPorts-1:0]                                 slice_active;
+
+  cj_pkg::link_state_e [NumPorts-1:0]                                 state_q;
+  logic                [NumPorts-1:0][CountWidth-1:0]                 depth_q;
+  logic                [NumPorts-1:0][           1:0][CountWidth-1:0] class_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= {NumPorts{cj_pkg::LinkDown}};
+      depth_q     <= '0;
+      class_cap_q <= '0;
+    end else begin
+      state_q     <= state_i;
+      depth_q     <= depth_i;
+      class_cap_q <= class_cap_i;
+    end
+  end
 
   cj_vc_alloc #(
       .Cfg(Cfg)
@@ -50,9 +68,9 @@ module cj_syn_alloc #(
     ) u_credit_mgr (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .state_i      (state_i[p]),
-        .depth_i      (depth_i[p]),
-        .class_cap_i  (class_cap_i[p]),
+        .state_i      (state_q[p]),
+        .depth_i      (depth_q[p]),
+        .class_cap_i  (class_cap_q[p]),
         .draw_i       (draw[p]),
         .draw_length_i(draw_length[p]),
         .credit_i     (credit_i[p]),
