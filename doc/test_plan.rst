@@ -57,7 +57,10 @@ router_level runs one cj_router with link models on every port (programmable cab
 sleep protocol checks) and a reference route model. It checks that no flit is lost or duplicated, that
 credits stay in bounds, that VCs never decrease, that each packet leaves on the port the route model gives,
 zero-load latency for every hop type, the wake bound at wake latencies of 8, 30, 64 and 200 cycles, hot
-spots, drops to disabled ports and link restart with poisoned tails. In every scenario a port that holds a
+spots, drops to disabled ports and link restart with filler flits. A link checker (``dv/common/cj_link_check.sv``)
+sits on every input and output link and checks that no flit of another packet comes between a head and its
+tail, that each packet has the length its head gives and that the sender keeps the credit rule of the
+specification, counting every packet whole at its head. In every scenario a port that holds a
 received flit whose credit has not come back must not report link ready. The expiry scenario sweeps the gap
 between two packets for one output over every phase of the idle timer, with idle times 1 and 2, and checks
 that no sleep request rises once the second head has passed the receive register. The ready scenario holds
@@ -70,11 +73,18 @@ saturated at 65,535. A wait of 280,000 cycles wraps even the 18-bit stamp differ
 marking can saturate it.
 
 The throughput scenario loads every input of the 8-port router at full rate with packets whose outputs are
-drawn evenly. The links send whenever they hold a credit and take every flit at once, with 2-cycle cables. Over
-a 2,000-cycle window after 500 cycles of warm-up, the flits leaving all outputs must average at least 0.75
-per port per cycle, so that one router does not hold the group below its target. Every packet is still checked
-by the scoreboard. A second run (``+vcs=09``) draws packets on VC 0 and VC 3 only, which is how minimal
-routing loads each link of the group.
+drawn evenly. The links send whenever they hold credits for a whole packet and take every flit at once, with
+2-cycle cables. The flits leaving all outputs over a 2,000-cycle window after 500 cycles of warm-up are
+reported per port and cycle, and every packet is still checked by the scoreboard. The specification gives no
+figure for one router, so the run only reports. A second run (``+vcs=09``) draws packets on VC 0 and VC 3
+only, which is how minimal routing loads each link of the group.
+
+Three scenarios aim at the packet switching itself. In the overlap scenario two inputs of different crossbar
+rows send packets for one output VC at once, so that a whole packet waits in a column buffer behind an open
+one, and every packet must leave whole. In the gap scenario the link models pause inside packets, so body
+flits arrive late, and the output must idle inside the packet with no rival flit in the gap. In the filler
+scenario link-up of an input falls in the middle of packets, and each must leave completed with poisoned
+filler flits to its length.
 
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
