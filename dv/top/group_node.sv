@@ -24,7 +24,9 @@ module group_node (
     output int                         quiet_file_probes_o,
     output int                         quiet_enables_o,
     output logic                [31:0] quiet_sleep_req_o,
-    output int                         quiet_load_probes_o
+    output int                         quiet_load_probes_o,
+    output int                         rule_errors_o,
+    output int                         rule_heads_o
 );
 
   cj_dfr u_dfr (
@@ -62,6 +64,10 @@ module group_node (
   assign quiet_file_probes_o = group_quiet_pkg::file_probes;
   assign quiet_enables_o     = group_quiet_pkg::enables_high;
   assign quiet_load_probes_o = group_quiet_pkg::load_probes;
+
+  // Terminal link checkers bound in the endpoints
+  assign rule_errors_o       = group_rule_pkg::errors;
+  assign rule_heads_o        = group_rule_pkg::heads;
 
   // Terminal and loopback outputs never sleep, so the window waits for their requests inside the node
   assign quiet_sleep_req_o = u_dfr.sleep_req;

@@ -1,7 +1,7 @@
 // Models and checkers of the four-router group test
 package group_pkg;
   import cj_pkg::*;
-  import cj_link_pkg::credit_allows;
+  import group_rule_pkg::*;
   import ep_ref_pkg::ep_burst;
   import ep_ref_pkg::ep_line;
   import ep_ref_pkg::init_byte;
@@ -119,6 +119,7 @@ package group_pkg;
     int late[NumRouters][8];
     int decode_errors[NumRouters][8];
     int lifetime_drops[NumRouters][8];
+    int cut_packets[NumRouters][8];
     int route_drops[NumRouters];
     int flits_in[NumRouters][32];
     int flits_out[NumRouters][32];
@@ -127,6 +128,12 @@ package group_pkg;
     // Cleared by scenarios whose drops or timeouts only the counters can tell
     bit flits_known;
     bit timeouts_known;
+
+    // Cleared while links go down alone. Every packet lost then is counted once, by a router (ROUTE_DROPS),
+    // by the endpoint that drops it cut (CUT_PACKETS) or by the testbench (lost on the pins or in a remote
+    // group), and costs its line one timeout.
+    bit losses_known;
+    int lost_outside;
 
     function new();
       clear();
@@ -141,6 +148,7 @@ package group_pkg;
           late[r][t] = 0;
           decode_errors[r][t] = 0;
           lifetime_drops[r][t] = 0;
+          cut_packets[r][t] = 0;
         end
         for (int p = 0; p < 32; p++) begin
           flits_in[r][p] = 0;
@@ -150,6 +158,8 @@ package group_pkg;
       end
       flits_known = 1;
       timeouts_known = 1;
+      losses_known = 1;
+      lost_outside = 0;
     endfunction
 
     // Minimal path of one packet through the group, from the input port where it enters
@@ -380,6 +390,7 @@ package group_pkg;
   group_counts counts;
   int incarnation[NumRouters];
   bit remote_hold;
+  int links_down;
 
   // Adaptive routing and link power extensions
   bit route_checked;
@@ -493,8 +504,10 @@ package group_pkg;
     bit from_global;
     int next_group;
     int next_router;
-    int remaining[NumVcs];
-    int length[NumVcs];
+    int open_vc;
+    int left;
+    int length;
+    bit poisoned;
     int flits;
     int heads;
 
@@ -507,8 +520,11 @@ package group_pkg;
       reset();
     endfunction
 
+    // A packet cut by the link going down ends here
     function void reset();
-      for (int v = 0; v < NumVcs; v++) remaining[v] = 0;
+      open_vc = -1;
+      left = 0;
+      poisoned = 0;
     endfunction
 
     function void observe(flit_t flit, int cable);
@@ -524,9 +540,9 @@ package group_pkg;
         int hops, expected_vc, expected_port;
         head = head_t'(flit.data);
         heads++;
-        if (remaining[vc] != 0) fail($sformatf("%s: head on VC %0d inside a packet", name, vc));
-        length[vc] = int'(head.length);
-        remaining[vc] = int'(head.length);
+        if (open_vc >= 0)
+          fail($sformatf("%s: head on VC %0d while a packet on VC %0d has %0d flits to go", name, vc, open_vc, left));
+        if (flit.poison) fail($sformatf("%s: poisoned head on VC %0d", name, vc));
         hops = (to_global || from_global || int'(head.src.group) != own_group) ? 1 : 0;
         expected_vc = 3 * int'(head.kind[1]) + hops;
         if (vc != expected_vc && !route_checked)
@@ -542,14 +558,25 @@ package group_pkg;
         if ((head.kind == KindReadResp) ? head.length != 3 : (head.kind == KindWriteReq) ? head.length < 2 :
             head.length != 1)
           fail($sformatf("%s: kind %0d with length %0d", name, head.kind, head.length));
-      end else if (remaining[vc] == 0) begin
-        fail($sformatf("%s: body flit on VC %0d without a head", name, vc));
+        open_vc = vc;
+        left = int'(head.length);
+        length = left;
+        poisoned = 0;
+      end else if (open_vc < 0) begin
+        fail($sformatf("%s: body flit on VC %0d outside a packet", name, vc));
         return;
+      end else if (vc != open_vc) begin
+        fail($sformatf("%s: flit on VC %0d between the head and tail of a packet on VC %0d", name, vc, open_vc));
+        return;
+      end else begin
+        if (poisoned && !flit.poison) fail($sformatf("%s: clean flit after a filler flit on VC %0d", name, vc));
+        if (flit.poison && flit.data != '0) fail($sformatf("%s: filler flit with data on VC %0d", name, vc));
       end
-      remaining[vc]--;
-      if (flit.tail != (remaining[vc] == 0) && !flit.poison)
-        fail($sformatf("%s: tail %0b with %0d flits left on VC %0d", name, flit.tail, remaining[vc], vc));
-      if (flit.poison) remaining[vc] = 0;
+      poisoned |= flit.poison;
+      left--;
+      if (flit.tail != (left == 0))
+        fail($sformatf("%s: tail %0b with %0d flits left on VC %0d", name, flit.tail, left, vc));
+      if (left <= 0) open_vc = -1;
     endfunction
   endclass
 
@@ -580,6 +607,12 @@ package group_pkg;
     int flits_in[2];
     int stale_flits;
 
+    // Link taken down alone, and the heads it lost on the lanes or on the pins
+    longint down_time;
+    longint hold_until;
+    int lost_heads;
+    int downs;
+
     function new(int router_a, int port_a, int router_b, int port_b);
       router = '{router_a, router_b};
       port = '{port_a, port_b};
@@ -587,7 +620,7 @@ package group_pkg;
       cable_delay = 1;
       credit_delay = 1;
       wake_max = 16;
-      cap = '{43, 43};
+      cap = '{34, 34};
       watcher[0] = new($sformatf("link %0d.%0d->%0d", router_a, port_a, router_b), 0, 0, own_group, router_b);
       watcher[1] = new($sformatf("link %0d.%0d->%0d", router_b, port_b, router_a), 0, 0, own_group, router_a);
       for (int e = 0; e < 2; e++) begin
@@ -596,22 +629,39 @@ package group_pkg;
         tx_credit[e] = '0;
       end
       stale_flits = 0;
+      lost_heads = 0;
+      downs = 0;
       reset();
     endfunction
 
-    // Link down for a reset. Flits and credits already on the lanes still arrive, with link-up low.
-    function void reset();
+    function void drop_state();
       up = 0;
+      down_time = now;
       for (int e = 0; e < 2; e++) begin
         sleep_ack[e] = 0;
         ack_armed[e] = 0;
         wake_armed[e] = 0;
         for (int v = 0; v < NumVcs; v++) used[e][v] = 0;
         watcher[e].reset();
+      end
+    endfunction
+
+    // Link down for a reset. Flits and credits already on the lanes still arrive, with link-up low.
+    function void reset();
+      drop_state();
+      hold_until = 0;
+      for (int e = 0; e < 2; e++) begin
         meter[e].reset();
         flits_out[e] = 0;
         flits_in[e] = 0;
       end
+    endfunction
+
+    // Link layer retrained with both nodes running
+    function void link_down(int hold);
+      drop_state();
+      hold_until = now + hold;
+      downs++;
     endfunction
 
     function bit flushed();
@@ -621,25 +671,33 @@ package group_pkg;
 
     // Pins of both ends as sampled at this edge
     function void step(flit_t tx_flit[2], credit_t rx_credit[2], logic sleep_req[2], logic ready[2]);
-      int pool_cap[2];
-      int occupancy[cj_link_pkg::MaxVcs];
       bit busy;
-      pool_cap = cap;
       for (int e = 0; e < 2; e++) begin
         int other;
         other = 1 - e;
 
-        // Transmit side of end e
+        // Transmit side of end e. A port registers link-up, so a flit in the first cycles after it fell is
+        // discarded on the pins.
         if (tx_flit[e].valid && !up) begin
-          fail($sformatf("%s: end %0d sent a flit while link down", name, e));
+          if (now - down_time > DownGrace) fail($sformatf("%s: end %0d sent a flit while link down", name, e));
+          else begin
+            flits_out[e]++;
+            if (tx_flit[e].head) lost_heads++;
+          end
         end else if (tx_flit[e].valid) begin
+          int vc;
+          vc = int'(tx_flit[e].vc);
           if (sleep_req[e] || sleep_ack[e])
             fail($sformatf("%s: end %0d sent with sleep request %0b acknowledge %0b", name, e, sleep_req[e],
                            sleep_ack[e]));
-          for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? used[e][v] : 0;
-          if (!credit_allows(occupancy, NumVcs, LocalDepth, pool_cap, int'(tx_flit[e].vc)))
-            fail($sformatf("%s: end %0d sent on VC %0d without credit (%p)", name, e, tx_flit[e].vc, used[e]));
-          used[e][tx_flit[e].vc]++;
+          if (tx_flit[e].head && vc < NumVcs) begin
+            int length;
+            length = length_of(tx_flit[e]);
+            if (!packet_allows(used[e], length, vc, LocalDepth, cap))
+              fail($sformatf("%s: end %0d sent a %0d-flit packet on VC %0d without credit (%p)", name, e, length,
+                             vc, used[e]));
+            used[e][vc] += length;
+          end
           watcher[e].observe(tx_flit[e], cable_delay);
           flits_out[e]++;
           flit_due[e].push_back(now + cable_delay);
@@ -647,8 +705,9 @@ package group_pkg;
         end
 
         // Credit from end e for flits it received
-        if (rx_credit[e].valid && !up) fail($sformatf("%s: end %0d returned a credit while link down", name, e));
-        else if (rx_credit[e].valid) begin
+        if (rx_credit[e].valid && !up) begin
+          if (now - down_time > DownGrace) fail($sformatf("%s: end %0d returned a credit while link down", name, e));
+        end else if (rx_credit[e].valid) begin
           credit_due[other].push_back(now + credit_delay);
           credit_vc[other].push_back(int'(rx_credit[e].vc));
         end
@@ -665,7 +724,10 @@ package group_pkg;
           rx_flit[other] = flit_wire[e].pop_front();
           busy = 1;
           if (up) flits_in[other]++;
-          else stale_flits++;
+          else begin
+            stale_flits++;
+            if (rx_flit[other].head) lost_heads++;
+          end
         end
         tx_credit[e] = '0;
         if (credit_due[e].size() > 0 && credit_due[e][0] <= now) begin
@@ -709,7 +771,7 @@ package group_pkg;
       end
 
       // Up again once both ends are empty and nothing from before is left on the lanes
-      if (!up && !busy && ready[0] && ready[1] && flushed()) up = 1;
+      if (!up && !busy && ready[0] && ready[1] && flushed() && now >= hold_until) up = 1;
     endfunction
   endclass
 
@@ -721,7 +783,17 @@ package group_pkg;
     PacketMisrouted
   } packet_e;
 
-  // Remote group behind one global link, answering requests as its endpoints would
+  // Whole packet waiting in a remote group for its link toward us
+  class group_packet;
+    flit_t flits[$];
+    packet_e kind;
+    longint due;
+
+    function int vc();
+      return int'(flits[0].vc);
+    endfunction
+  endclass
+
   class group_remote;
     int link;
     int group;
@@ -738,13 +810,12 @@ package group_pkg;
     int cap[2];
     int credits_owed[$];
     flit_t assembly[NumVcs][$];
-    flit_t out_queue[$];
-    longint out_due[$];
-    packet_e out_kind[$];
 
-    // Responses held back past their timeout wait here, so they do not block the others
-    flit_t late_flit[$];
-    longint late_due[$];
+    // Packets toward us go whole, in any order once due, each with credits for all its flits
+    group_packet out_queue[$];
+    group_packet sending;
+    int send_index;
+    bit credit_stalled;
     group_link_checker checker_out;
     group_link_checker checker_in;
     int requests;
@@ -754,10 +825,18 @@ package group_pkg;
     bit wake_armed;
     int out_used[NumVcs];
     int stale_heads;
+    int lost_heads;
     int wake_max;
     int credit_percent;
     int dropped_requests;
     bit probe;
+
+    // Link taken down alone, and the packets it lost on this side
+    longint down_time;
+    longint hold_until;
+    int lost_packets;
+    int poisoned_packets;
+    int downs;
 
     // Lanes toward the node
     flit_t cable_flit[$];
@@ -800,7 +879,7 @@ package group_pkg;
       wake_max = 16;
       credit_percent = 80;
       cable_delay = 2;
-      cap = '{379, 379};
+      cap = '{370, 370};
       source_left = 0;
       source_lines = 32;
       source_serial = 0;
@@ -810,6 +889,11 @@ package group_pkg;
       rx_flit = '0;
       tx_credit = '0;
       probe = 0;
+      lost_packets = 0;
+      lost_heads = 0;
+      poisoned_packets = 0;
+      downs = 0;
+      hold_until = 0;
       meter = new();
       checker_out = new($sformatf("global %0d.%0d->group %0d", router, port, group), 1, 0, group, far_router);
       checker_in = new($sformatf("group %0d->global %0d.%0d", group, router, port), 0, 1, own_group, router);
@@ -818,12 +902,9 @@ package group_pkg;
 
     // Link down for a reset of our group. The far group keeps its own state, so responses it still owes
     // go out once the link is back, and flits already on the cable arrive with link-up low.
-    function void reset();
-      flit_t keep_flit[$];
-      longint keep_due[$];
-      packet_e keep_kind[$];
-      bit keep;
+    function void drop_state();
       up = 0;
+      down_time = now;
       sleep_ack = 0;
       ack_armed = 0;
       wake_armed = 0;
@@ -833,8 +914,15 @@ package group_pkg;
         assembly[v].delete();
       end
       credits_owed.delete();
+      sending = null;
       checker_out.reset();
       checker_in.reset();
+    endfunction
+
+    function void reset();
+      group_packet keep[$];
+      drop_state();
+      hold_until = 0;
       meter.reset();
       flits_out = 0;
       flits_in = 0;
@@ -844,25 +932,55 @@ package group_pkg;
       line_busy.delete();
       source_outstanding = 0;
 
-      // A packet cut by the link going down is lost, and so are our own requests
-      keep = 0;
+      // Responses owed by the far group go out once the link is back, but our own requests are lost
       stale_heads = 0;
-      foreach (out_queue[i]) begin
-        head_t head;
-        if (out_queue[i].head) begin
-          head = head_t'(out_queue[i].data);
-          keep = head.kind[1];
-          if (keep) stale_heads++;
-        end
-        if (keep) begin
-          keep_flit.push_back(out_queue[i]);
-          keep_due.push_back(out_due[i]);
-          keep_kind.push_back(out_queue[i].head ? PacketLate : PacketNormal);
-        end
+      foreach (out_queue[i])
+      if (out_queue[i].vc() >= 3) begin
+        out_queue[i].kind = PacketLate;
+        keep.push_back(out_queue[i]);
+        stale_heads++;
       end
-      out_queue = keep_flit;
-      out_due = keep_due;
-      out_kind = keep_kind;
+      out_queue = keep;
+    endfunction
+
+    // Link retrained while both groups keep running. A packet being received is lost here, and a packet
+    // being sent is cut, which the node completes with filler flits.
+    function void link_down(int hold);
+      foreach (assembly[v]) if (assembly[v].size() > 0) lost_packets++;
+      drop_state();
+      hold_until = now + hold;
+      downs++;
+    endfunction
+
+    function int queued_flits();
+      int total;
+      total = (sending != null) ? sending.flits.size() - send_index : 0;
+      foreach (out_queue[i]) total += out_queue[i].flits.size();
+      return total;
+    endfunction
+
+    // Flits of one class waiting for this link or sent and not yet credited
+    function int backlog(int msg_class);
+      int total;
+      total = 0;
+      for (int v = 3 * msg_class; v < 3 * msg_class + 3; v++) total += used[v];
+      if (sending != null && sending.vc() / 3 == msg_class) total += sending.flits.size() - send_index;
+      foreach (out_queue[i])
+      if (out_queue[i].due <= now && out_queue[i].vc() / 3 == msg_class) total += out_queue[i].flits.size();
+      return total;
+    endfunction
+
+    function bit output_idle();
+      return out_queue.size() == 0 && sending == null;
+    endfunction
+
+    function void push(flit_t flits[$], packet_e kind, longint due);
+      group_packet packet;
+      packet = new();
+      packet.flits = flits;
+      packet.kind = kind;
+      packet.due = due;
+      out_queue.push_back(packet);
     endfunction
 
     // Lines of our target memory that only this group touches
@@ -871,6 +989,7 @@ package group_pkg;
     endfunction
 
     function void queue_packet(head_t head, logic [7:0] data[64], packet_e kind, longint due);
+      flit_t flits[$];
       flit_t flit;
       bit write;
       write = head.kind == KindWriteReq;
@@ -880,9 +999,7 @@ package group_pkg;
       flit.tail = head.length == 1;
       flit.vc = head.kind[1] ? 3'd4 : 3'd1;
       flit.data = head;
-      out_queue.push_back(flit);
-      out_due.push_back(due);
-      out_kind.push_back(kind);
+      flits.push_back(flit);
       for (int half = 0; half < 2; half++) begin
         if (head.length == 1) break;
         if (write && head.length == 2 && (half == 0) != (head.mask[31:0] != 0 || head.mask == 0)) continue;
@@ -891,10 +1008,9 @@ package group_pkg;
         flit.vc = head.kind[1] ? 3'd4 : 3'd1;
         flit.tail = half == 1 || head.length == 2;
         for (int i = 0; i < 32; i++) flit.data[8*i+:8] = data[32*half+i];
-        out_queue.push_back(flit);
-        out_due.push_back(due);
-        out_kind.push_back(PacketNormal);
+        flits.push_back(flit);
       end
+      push(flits, kind, due);
     endfunction
 
     function head_t source_head_for(node_id_t target, bit write, logic [31:0] offset, logic [MaskWidth-1:0] mask);
@@ -1016,7 +1132,13 @@ package group_pkg;
       longint due;
 
       request = head_t'(flits[0].data);
-      if (flits[$].poison) return;
+
+      // A packet cut upstream is dropped here as a far endpoint would drop it
+      foreach (flits[i])
+      if (flits[i].poison) begin
+        poisoned_packets++;
+        return;
+      end
       if (transit != null && transit.take(this, flits)) return;
       if (request.kind[1]) begin
         take_response(flits);
@@ -1083,21 +1205,10 @@ package group_pkg;
       if (!write)
         for (int b = 0; b < 64; b++) data[b] = store.read_byte(memory, base + b);
       due = now + pick(2, latency_max);
-      if (action != ActLate) queue_packet(reply, data, PacketNormal, due);
-      else begin
-        int first;
-        first = out_queue.size();
-        queue_packet(reply, data, PacketLate, due);
-        for (int i = first; i < out_queue.size(); i++) begin
-          late_flit.push_back(out_queue[i]);
-          late_due.push_back(now + late_delay);
-        end
-        while (out_queue.size() > first) begin
-          void'(out_queue.pop_back());
-          void'(out_due.pop_back());
-          void'(out_kind.pop_back());
-        end
-      end
+
+      // A late response waits in the queue without holding back the others
+      if (action == ActLate) queue_packet(reply, data, PacketLate, now + late_delay);
+      else queue_packet(reply, data, PacketNormal, due);
     endfunction
 
     // Counts for a head as it reaches the node's pins with the link up. Only a request for one of our own
@@ -1115,23 +1226,30 @@ package group_pkg;
     endfunction
 
     function void step(flit_t tx_flit, credit_t rx_credit, logic sleep_req, logic ready);
-      int occupancy[cj_link_pkg::MaxVcs];
       bit busy;
 
       // Flits from the global port
       if (tx_flit.valid && !up) begin
-        fail($sformatf("remote group %0d: flit while link down", group));
+        if (now - down_time > DownGrace) fail($sformatf("remote group %0d: flit while link down", group));
+        else begin
+          flits_out++;
+          if (tx_flit.head) lost_packets++;
+        end
       end else if (tx_flit.valid) begin
         int vc;
         vc = int'(tx_flit.vc);
         if (sleep_req || sleep_ack) fail($sformatf("remote group %0d: flit sent while asleep", group));
         checker_out.observe(tx_flit, 0);
         flits_out++;
-        for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? out_used[v] : 0;
-        if (!credit_allows(occupancy, NumVcs, GlobalDepth, cap, vc))
-          fail($sformatf("global %0d.%0d: sent on VC %0d without credit", router, port, vc));
+        if (tx_flit.head && vc < NumVcs) begin
+          int length;
+          length = length_of(tx_flit);
+          if (!packet_allows(out_used, length, vc, GlobalDepth, cap))
+            fail($sformatf("global %0d.%0d: sent a %0d-flit packet on VC %0d without credit (%p)", router, port,
+                           length, vc, out_used));
+          out_used[vc] += length;
+        end
         if (vc < NumVcs) begin
-          out_used[vc]++;
           assembly[vc].push_back(tx_flit);
           if (tx_flit.tail) begin
             answer(assembly[vc]);
@@ -1144,14 +1262,6 @@ package group_pkg;
         credit_cable.push_back(credits_owed.pop_front());
         credit_cable_due.push_back(now + cable_delay);
       end
-      while (late_due.size() > 0 && late_due[0] <= now) begin
-        flit_t flit;
-        flit = late_flit.pop_front();
-        void'(late_due.pop_front());
-        out_queue.push_back(flit);
-        out_due.push_back(now);
-        out_kind.push_back(flit.head ? PacketLate : PacketNormal);
-      end
       if (up && !remote_hold) begin
         if (source_left > 0 && source_outstanding < 24 && chance(30)) source_request();
         if (aged_left > 0 && chance(5)) source_doomed(1);
@@ -1159,25 +1269,45 @@ package group_pkg;
       end
 
       // Credits for our responses
-      if (rx_credit.valid && !up) fail($sformatf("remote group %0d: credit while link down", group));
-      else if (rx_credit.valid) begin
+      if (rx_credit.valid && !up) begin
+        if (now - down_time > DownGrace) fail($sformatf("remote group %0d: credit while link down", group));
+      end else if (rx_credit.valid) begin
         used[rx_credit.vc]--;
         if (used[rx_credit.vc] < 0) fail($sformatf("remote group %0d: extra credit on VC %0d", group, rx_credit.vc));
       end
 
-      // Responses and requests toward the global port, whole packets per VC
-      for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? used[v] : 0;
-      if (up && !remote_hold && out_queue.size() > 0 && out_due[0] <= now &&
-          credit_allows(occupancy, NumVcs, GlobalDepth, cap, int'(out_queue[0].vc))) begin
+      // Responses and requests toward the global port, a packet only with credits for all its flits
+      credit_stalled = 0;
+      if (up && !remote_hold && sending == null) begin
+        bit blocked[NumVcs][4];
+        foreach (blocked[v, length]) blocked[v][length] = (length == 0) || !packet_allows(used, length, v, GlobalDepth, cap);
+        foreach (out_queue[i]) begin
+          int vc, length;
+          vc = out_queue[i].vc();
+          length = out_queue[i].flits.size();
+          if (out_queue[i].due > now) continue;
+          if (vc >= NumVcs || length > 3 || blocked[vc][length]) begin
+            credit_stalled = 1;
+            continue;
+          end
+          sending = out_queue[i];
+          send_index = 0;
+          out_queue.delete(i);
+          used[vc] += length;
+          credit_stalled = 0;
+          break;
+        end
+      end
+      if (up && sending != null) begin
         flit_t flit;
-        flit = out_queue.pop_front();
-        void'(out_due.pop_front());
-        used[flit.vc]++;
+        flit = sending.flits[send_index];
         checker_in.observe(flit, cable_delay);
         if (flit.head) responses++;
         cable_flit.push_back(flit);
-        cable_kind.push_back(out_kind.pop_front());
+        cable_kind.push_back(flit.head ? sending.kind : PacketNormal);
         cable_due.push_back(now + cable_delay);
+        send_index++;
+        if (send_index == sending.flits.size()) sending = null;
       end
 
       // Cable toward the node
@@ -1198,8 +1328,10 @@ package group_pkg;
           kind = cable_kind.pop_front();
           void'(cable_due.pop_front());
           busy = 1;
-          if (!up) stale_flits++;
-          else begin
+          if (!up) begin
+            stale_flits++;
+            if (rx_flit.head) lost_heads++;
+          end else begin
             flits_in++;
             if (rx_flit.head) count_head(head_t'(rx_flit.data), kind);
           end
@@ -1239,7 +1371,7 @@ package group_pkg;
         end
       end
 
-      if (!up && !busy && ready && cable_flit.size() == 0 && credit_cable.size() == 0) up = 1;
+      if (!up && !busy && ready && cable_flit.size() == 0 && credit_cable.size() == 0 && now >= hold_until) up = 1;
     endfunction
   endclass
 
@@ -1498,6 +1630,10 @@ package group_pkg;
     int late_percent;
     bit timeouts_allowed;
 
+    // Only bursts caught by a link going down may time out. A burst is caught when it is outstanding as a
+    // link goes down or is taken while one is down, and is then marked with epoch 1.
+    bit caught_only;
+
     // Results
     int bursts_done;
     int beats_checked;
@@ -1526,6 +1662,7 @@ package group_pkg;
       drop_percent = 0;
       late_percent = 0;
       timeouts_allowed = 0;
+      caught_only = 0;
       timeouts_seen = 0;
       reset();
     endfunction
@@ -1710,6 +1847,28 @@ package group_pkg;
       end
     endfunction
 
+    function bit may_time_out(ep_burst burst);
+      return timeouts_allowed && (!caught_only || burst.epoch == 1);
+    endfunction
+
+    function void mark_caught();
+      for (int id = 0; id < 256; id++) begin
+        foreach (read_out[id][i]) read_out[id][i].epoch = 1;
+        foreach (write_out[id][i]) write_out[id][i].epoch = 1;
+      end
+    endfunction
+
+    // Lines taken but not yet answered
+    function int lines_out();
+      int total;
+      total = 0;
+      for (int id = 0; id < 256; id++) begin
+        foreach (read_out[id][i]) total += read_out[id][i].lines.size();
+        foreach (write_out[id][i]) total += write_out[id][i].lines.size();
+      end
+      return total;
+    endfunction
+
     function void check_read(axi_r_t r);
       ep_burst burst;
       int beat, id;
@@ -1726,11 +1885,11 @@ package group_pkg;
       expected = line_resp(burst, line);
       if (line.observed_resp < 0) begin
         line.observed_resp = int'(r.resp);
-        if (timeouts_allowed && r.resp == RespSlverr && expected == RespOkay) timeouts_seen++;
+        if (may_time_out(burst) && r.resp == RespSlverr && expected == RespOkay) timeouts_seen++;
       end else if (line.observed_resp != int'(r.resp))
         fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, earlier beats of its line had %0d", index,
                        burst.ax.addr, id, beat, r.resp, line.observed_resp));
-      if (timeouts_allowed && r.resp == RespSlverr && expected == RespOkay) expected = RespSlverr;
+      if (may_time_out(burst) && r.resp == RespSlverr && expected == RespOkay) expected = RespSlverr;
       if (r.resp != expected)
         fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, expected %0d", index, burst.ax.addr, id, beat,
                        r.resp, expected));
@@ -1780,7 +1939,7 @@ package group_pkg;
       foreach (burst.lines[l]) burst.lines[l].observed_resp = int'(b.resp);
 
       // With timeouts allowed every burst is one line, so SLVERR tells that line timed out
-      if (timeouts_allowed && b.resp == RespSlverr && expected == RespOkay) begin
+      if (may_time_out(burst) && b.resp == RespSlverr && expected == RespOkay) begin
         expected = RespSlverr;
         timeouts_seen++;
       end
@@ -1799,6 +1958,7 @@ package group_pkg;
       if (req.aw_valid && rsp.aw_ready) begin
         ep_burst burst;
         burst = aw_pending.pop_front();
+        burst.epoch = (links_down != 0) ? 1 : 0;
         memref.on_write_issue(burst);
         count_burst(burst);
         if (!burst.decerr && remote_target(burst)) remote_expect.add(burst);
@@ -1815,6 +1975,7 @@ package group_pkg;
       if (req.ar_valid && rsp.ar_ready) begin
         ep_burst burst;
         burst = ar_pending.pop_front();
+        burst.epoch = (links_down != 0) ? 1 : 0;
         memref.on_read_issue(burst);
         count_burst(burst);
         if (!burst.decerr && remote_target(burst)) remote_expect.add(burst);

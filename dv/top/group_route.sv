@@ -414,17 +414,60 @@ package group_route_pkg;
     endfunction
   endclass
 
-  // Remote groups: Valiant transit between them and traffic they make for and through our group
+  // Packet between remote groups. Packets that never enter our group carry no flits, only a length.
+  class fabric_packet;
+    int source;
+    int target;
+    int middle;
+    int msg_class;
+    int length;
+    bit answered;
+    bit decided;
+    bit own_request;
+    longint due;
+    flit_t flits[$];
+  endclass
+
+  // Global link between two remote groups, one flit per cycle after a fixed delay
+  class fabric_link;
+    fabric_packet queue[$];
+    fabric_packet serving;
+    longint serve_end;
+    fabric_packet flight[$];
+    longint arrival[$];
+    int queued[2];
+
+    function void add(fabric_packet packet);
+      queue.push_back(packet);
+      queued[packet.msg_class] += packet.length;
+    endfunction
+
+    function int estimate(int msg_class);
+      return queued[msg_class];
+    endfunction
+
+    function bit empty();
+      return queue.size() == 0 && serving == null && flight.size() == 0;
+    endfunction
+  endclass
+
+  // Remote groups: the links between them, the routes they choose, Valiant transit and the traffic they make
+  // for and through our group
   class route_transit extends group_transit;
     group_remote remotes[$];
     route_checker rules;
-    flit_t delayed[$][$];
-    group_remote delayed_to[$];
-    longint delayed_due[$];
+    fabric_link fabric[NumGroups][NumGroups];
+    fabric_packet waiting[$];
+    int fabric_delay;
+    int threshold;
+    bit adaptive;
     bit answering;
-    int spread_percent;
     int forwarded;
     int moved;
+    int background_sent;
+    int background_through;
+    int decided_nonminimal[2];
+    int decided_total[2];
 
     // Traffic made here
     int next_tag;
@@ -441,8 +484,14 @@ package group_route_pkg;
     int transit_waiting[longint];
 
     function new();
-      spread_percent = 0;
       next_tag = 0;
+      fabric_delay = 20;
+      threshold = 0;
+      adaptive = 0;
+      foreach (fabric[a, b]) begin
+        fabric[a][b] = new();
+        fabric[a][b].queued = '{0, 0};
+      end
     endfunction
 
     function group_remote remote_of(int group);
@@ -458,9 +507,11 @@ package group_route_pkg;
     endfunction
 
     function void reset();
-      delayed.delete();
-      delayed_to.delete();
-      delayed_due.delete();
+      waiting.delete();
+      foreach (fabric[a, b]) begin
+        fabric[a][b] = new();
+        fabric[a][b].queued = '{0, 0};
+      end
       pending.delete();
       pending_data.delete();
       pending_memory.delete();
@@ -469,13 +520,29 @@ package group_route_pkg;
       transit_waiting.delete();
     endfunction
 
-    // Queue a packet on the link of one remote group toward us
-    function void send(group_remote via, flit_t flits[$], longint due);
-      foreach (flits[i]) begin
-        via.out_queue.push_back(flits[i]);
-        via.out_due.push_back(due);
-        via.out_kind.push_back(PacketNormal);
+    // Flits of one class queued on a remote group's link toward another group, ours included
+    function int estimate(int from, int to, int msg_class);
+      group_remote via;
+      if (to == own_group) begin
+        via = remote_of(from);
+        return (via == null) ? 0 : via.backlog(msg_class);
       end
+      return fabric[from][to].estimate(msg_class);
+    endfunction
+
+    // Source decision of a remote group by the routing mode under test, on its own link queues. A remote
+    // group has no second router, so progressive mode decides as UGAL-L does at the source.
+    function int choose_middle(int source, int target, int msg_class);
+      int middle;
+      if (!adaptive || group_count < 3 || source == target) return -1;
+      if (rules.mode[msg_class] == ModeMinimal) return -1;
+      middle = random_middle(source, target);
+      decided_total[msg_class]++;
+      if (rules.mode[msg_class] != ModeValiant &&
+          3 * estimate(source, target, msg_class) <= 5 * estimate(source, middle, msg_class) + threshold)
+        return -1;
+      decided_nonminimal[msg_class]++;
+      return middle;
     endfunction
 
     function void route_in(ref flit_t flits[$], input group_remote via, int vc, int middle);
@@ -488,6 +555,67 @@ package group_route_pkg;
       foreach (flits[i]) flits[i].vc = VcWidth'(vc);
     endfunction
 
+    function fabric_packet carry(int source, int target, int msg_class, int length, flit_t flits[$], longint due);
+      fabric_packet packet;
+      packet = new();
+      packet.source = source;
+      packet.target = target;
+      packet.middle = -1;
+      packet.msg_class = msg_class;
+      packet.length = length;
+      packet.flits = flits;
+      packet.due = due;
+      return packet;
+    endfunction
+
+    // Packet of one remote group toward another one, with no flits unless it crosses our group
+    function void background(int source, int target, int msg_class, int length, bit answered);
+      fabric_packet packet;
+      flit_t none[$];
+      packet = carry(source, target, msg_class, length, none, now);
+      packet.answered = answered;
+      waiting.push_back(packet);
+      background_sent++;
+    endfunction
+
+    // First hop of a packet whose source has decided its route
+    function void launch(fabric_packet packet);
+      int first;
+      if (!packet.decided) begin
+        packet.middle = choose_middle(packet.source, packet.target, packet.msg_class);
+        packet.decided = 1;
+      end
+      first = (packet.middle >= 0) ? packet.middle : packet.target;
+      if (packet.middle == own_group && packet.flits.size() == 0) begin
+        through_us_packet(packet.source, packet.target, packet.msg_class, packet.length);
+        background_through++;
+      end else if (first == own_group) begin
+        group_remote via;
+        via = remote_of(packet.source);
+        route_in(packet.flits, via, 3 * packet.msg_class + 1, packet.middle);
+        via.push(packet.flits, PacketNormal, now);
+      end else fabric[packet.source][first].add(packet);
+    endfunction
+
+    // Packet arriving over the fabric at group here
+    function void arrive(int here, fabric_packet packet);
+      if (here != packet.target) begin
+        if (packet.target == own_group) begin
+          group_remote via;
+          via = remote_of(here);
+          route_in(packet.flits, via, 3 * packet.msg_class + 2, here);
+          via.push(packet.flits, PacketNormal, now);
+          moved++;
+        end else fabric[here][packet.target].add(packet);
+        return;
+      end
+      if (packet.flits.size() > 0) begin
+        group_remote at;
+        at = remote_of(here);
+        if (at != null) at.answer(packet.flits);
+      end else if (packet.answered) background(here, packet.source, 1, (packet.length == 1) ? 3 : 1, 0);
+    endfunction
+
     function bit take(group_remote at, flit_t flits[$]);
       head_t head;
       int base;
@@ -496,23 +624,23 @@ package group_route_pkg;
 
       // Transit through a remote intermediate
       if (int'(head.dst.group) != at.group) begin
-        group_remote next;
+        fabric_packet packet;
         flit_t moved_flits[$];
         if (int'(head.route.intermediate) != at.group || !intermediate_ok(head))
           fail($sformatf("remote group %0d: packet for group %0d with intermediate %0d: %s", at.group, head.dst.group,
                          head.route.intermediate, rules.describe(head)));
         if (int'(flits[0].vc) != base + 1)
           fail($sformatf("remote group %0d: transit packet on VC %0d", at.group, flits[0].vc));
-        next = remote_of(int'(head.dst.group));
-        if (next == null) begin
+        if (remote_of(int'(head.dst.group)) == null) begin
           fail($sformatf("remote group %0d: no remote group %0d to forward to", at.group, head.dst.group));
           return 1;
         end
         moved_flits = flits;
         foreach (moved_flits[i]) moved_flits[i].vc = VcWidth'(base + 2);
-        delayed.push_back(moved_flits);
-        delayed_to.push_back(next);
-        delayed_due.push_back(now + pick(5, 40));
+        packet = carry(own_group, int'(head.dst.group), class_of(head), flits.size(), moved_flits, now);
+        packet.middle = at.group;
+        packet.decided = 1;
+        fabric[at.group][int'(head.dst.group)].add(packet);
         forwarded++;
         return 1;
       end
@@ -523,41 +651,65 @@ package group_route_pkg;
         return 1;
       end
 
-      // Requests from our clusters, answered as usual and maybe sent back through an intermediate
-      if (answering || head.kind[1] || spread_percent == 0) return 0;
+      // Requests from our clusters, answered as usual, the response routed by the mode under test
+      if (answering || head.kind[1] || !adaptive) return 0;
       begin
-        int queued, middle;
-        flit_t reply[$];
-        group_remote via;
+        int queued;
+        group_packet reply;
+        fabric_packet packet;
         queued = at.out_queue.size();
         answering = 1;
         at.answer(flits);
         answering = 0;
-        middle = random_middle(at.group, own_group);
-        if (at.out_queue.size() == queued || middle < 0 || !chance(spread_percent)) return 1;
-        via = remote_of(middle);
-        if (via == null) return 1;
-        while (at.out_queue.size() > queued) begin
-          reply.push_front(at.out_queue.pop_back());
-          void'(at.out_due.pop_back());
-          void'(at.out_kind.pop_back());
-        end
-        route_in(reply, via, 3 * class_of(head_t'(reply[0].data)) + 2, middle);
-        send(via, reply, now + pick(5, 40));
-        moved++;
+        if (at.out_queue.size() == queued) return 1;
+        reply = at.out_queue.pop_back();
+        packet = carry(at.group, own_group, 1, reply.flits.size(), reply.flits, reply.due);
+        waiting.push_back(packet);
       end
       return 1;
     endfunction
 
     function void step();
-      while (delayed_due.size() > 0 && delayed_due[0] <= now) begin
-        flit_t flits[$];
-        group_remote next;
-        flits = delayed.pop_front();
-        next = delayed_to.pop_front();
-        void'(delayed_due.pop_front());
-        next.answer(flits);
+      fabric_packet due_now[$];
+
+      // Source decisions once a packet is ready to leave
+      for (int i = 0; i < waiting.size(); i++)
+      if (waiting[i].due <= now) begin
+        due_now.push_back(waiting[i]);
+        waiting.delete(i);
+        i--;
       end
+      foreach (due_now[i]) launch(due_now[i]);
+
+      // Links between remote groups
+      for (int a = 0; a < group_count; a++)
+      for (int b = 0; b < group_count; b++) begin
+        fabric_link link;
+        if (a == b || a == own_group || b == own_group) continue;
+        link = fabric[a][b];
+        if (link.serving != null && now >= link.serve_end) begin
+          link.queued[link.serving.msg_class] -= link.serving.length;
+          link.flight.push_back(link.serving);
+          link.arrival.push_back(now + fabric_delay);
+          link.serving = null;
+        end
+        if (link.serving == null && link.queue.size() > 0) begin
+          link.serving = link.queue.pop_front();
+          link.serve_end = now + link.serving.length;
+        end
+        while (link.arrival.size() > 0 && link.arrival[0] <= now) begin
+          void'(link.arrival.pop_front());
+          arrive(b, link.flight.pop_front());
+        end
+      end
+    endfunction
+
+    function int fabric_packets();
+      int total;
+      total = waiting.size();
+      foreach (fabric[a, b]) total += fabric[a][b].queue.size() + fabric[a][b].flight.size() +
+          ((fabric[a][b].serving != null) ? 1 : 0);
+      return total;
     endfunction
 
     function tag_t next_marker();
@@ -573,7 +725,8 @@ package group_route_pkg;
       return 32'h0200_0000 + 32'(group) * 32'h1_0000 + 32'(line) * 64;
     endfunction
 
-    // Request from a remote terminal to one of our clusters, minimal or through an intermediate
+    // Request from a remote terminal to one of our clusters, minimal or through an intermediate. A middle
+    // of -2 leaves the choice to the source decision.
     function bit request(int source, node_id_t target, int middle);
       head_t head;
       flit_t flits[$];
@@ -583,13 +736,12 @@ package group_route_pkg;
       bit write;
       logic [31:0] offset;
       logic [7:0] data[64];
-      group_remote via;
+      fabric_packet packet;
       memory = memory_index(target);
       line = pick(0, 255);
       line_key = (longint'(memory) << 16) | longint'(source * 256 + line);
-      if (line_busy.exists(line_key)) return 0;
-      via = remote_of((middle >= 0) ? middle : source);
-      if (via == null) return 0;
+      if (line_busy.exists(line_key) || remote_of(source) == null) return 0;
+      if (middle >= 0 && remote_of(middle) == null) return 0;
       offset = region(source, line);
       if (!shadow.exists(line_key)) for (int b = 0; b < 64; b++) shadow[line_key][b] = init_byte(memory, offset + b);
       write = chance(50);
@@ -618,20 +770,24 @@ package group_route_pkg;
           end
           flits.push_back(flit);
         end
-      route_in(flits, via, (middle >= 0) ? 2 : 1, middle);
-      send(via, flits, now);
-      key = route_key(head_t'(flits[0].data));
-      pending[key] = head_t'(flits[0].data);
+      key = route_key(head);
+      pending[key] = head;
       pending_memory[key] = memory;
       pending_line[key] = line;
       for (int b = 0; b < 64; b++) pending_data[key][b] = data[b];
       line_busy[line_key] = 1;
       requests_sent++;
+      packet = carry(source, own_group, 0, flits.size(), flits, now);
+      if (middle != -2) begin
+        packet.middle = middle;
+        packet.decided = 1;
+      end
+      launch(packet);
       return 1;
     endfunction
 
     // Packet from one remote group to another that uses our group as its intermediate
-    function void through_us(int source, int target);
+    function void through_us_packet(int source, int target, int msg_class, int length);
       head_t head;
       flit_t flits[$];
       flit_t flit;
@@ -641,8 +797,9 @@ package group_route_pkg;
       head = '0;
       head.src = make_node(source, pick(0, NumRouters - 1), pick(0, TermsUsed - 1));
       head.dst = make_node(target, pick(0, NumRouters - 1), pick(0, TermsUsed - 1));
-      head.kind = kind_e'(pick(0, 3));
-      head.length = (head.kind == KindWriteReq || head.kind == KindReadResp) ? 2'd3 : 2'd1;
+      if (length == 3) head.kind = msg_class ? KindReadResp : KindWriteReq;
+      else head.kind = msg_class ? KindWriteResp : KindReadReq;
+      head.length = 2'(length);
       head.tag = next_marker();
       flit = '0;
       flit.valid = 1;
@@ -657,10 +814,16 @@ package group_route_pkg;
         flit.data = {8{$urandom}};
         flits.push_back(flit);
       end
-      route_in(flits, via, 3 * int'(head.kind[1]) + 1, own_group);
-      send(via, flits, now);
+      route_in(flits, via, 3 * msg_class + 1, own_group);
+      via.push(flits, PacketNormal, now);
       transit_waiting[route_key(head_t'(flits[0].data))] = int'(head.length);
       transit_sent++;
+    endfunction
+
+    function void through_us(int source, int target);
+      int msg_class;
+      msg_class = pick(0, 1);
+      through_us_packet(source, target, msg_class, chance(50) ? 3 : 1);
     endfunction
 
     function void take_own(group_remote at, flit_t flits[$]);
@@ -669,7 +832,7 @@ package group_route_pkg;
       head = head_t'(flits[0].data);
       key = route_key(head);
 
-      // Transit through our group, checked on arrival at its destination group
+      // Transit through our group, checked on arrival at its destination group, which answers a request
       if (transit_waiting.exists(key)) begin
         if (int'(flits[0].vc) != 3 * class_of(head) + 2)
           fail($sformatf("remote group %0d: transit packet through our group on VC %0d", at.group, flits[0].vc));
@@ -679,6 +842,8 @@ package group_route_pkg;
         else pass_check();
         transit_waiting.delete(key);
         transit_seen++;
+        if (adaptive && !head.kind[1])
+          background(at.group, int'(head.src.group), 1, (head.kind == KindReadReq) ? 3 : 1, 0);
         return;
       end
 
@@ -687,10 +852,6 @@ package group_route_pkg;
         head_t request;
         longint request_key, line_key;
         int line, memory;
-        request = head;
-        request.src = head.dst;
-        request.dst = head.src;
-        request.kind = (head.kind == KindReadResp) ? KindReadReq : KindWriteReq;
         request_key = -1;
         foreach (pending[k])
         if (pending[k].tag == head.tag && pending[k].src == head.dst) begin
@@ -729,7 +890,7 @@ package group_route_pkg;
     endfunction
 
     function bit idle();
-      return pending.size() == 0 && transit_waiting.size() == 0 && delayed.size() == 0;
+      return pending.size() == 0 && transit_waiting.size() == 0 && fabric_packets() == 0;
     endfunction
   endclass
 

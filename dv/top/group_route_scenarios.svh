@@ -6,6 +6,7 @@
 
   // Ejected flits of the tested group, in half flits
   bit meter_on;
+  bit meter_responses_only;
   longint meter_half_flits;
 
   // Where the flits wait while the meter runs
@@ -74,23 +75,29 @@
         route_check.leave(r, p, int'(tx_flit[r][p].vc), head_t'(tx_flit[r][p].data));
     end
 
-    // A local link flit that leaves its VC without a credit
+    // A local link head after which its VC has no room for another whole packet
     foreach (link[l])
     for (int e = 0; e < 2; e++) begin
       int r, p, vc;
-      int occupancy[cj_link_pkg::MaxVcs];
+      int occupancy[NumVcs];
       r = link[l].router[e];
       p = link[l].port[e];
-      if (!tx_flit[r][p].valid) continue;
+      if (!tx_flit[r][p].valid || !tx_flit[r][p].head) continue;
       vc = int'(tx_flit[r][p].vc);
-      for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? link[l].used[e][v] : 0;
-      occupancy[vc]++;
-      if (!cj_link_pkg::credit_allows(occupancy, NumVcs, LocalDepth, link[l].cap, vc)) last_credit_time[r][p] = now;
+      if (vc >= NumVcs) continue;
+      occupancy = link[l].used[e];
+      occupancy[vc] += group_rule_pkg::length_of(tx_flit[r][p]);
+      if (!group_rule_pkg::vc_ready(occupancy, vc, LocalDepth, link[l].cap)) last_credit_time[r][p] = now;
     end
 
     if (meter_on)
       for (int r = 0; r < NumRouters; r++)
       for (int t = 0; t < TermsUsed; t++) begin
+        if (meter_responses_only) begin
+          if (cl_resp[r][t].r_valid && cl_req[r][t].r_ready) meter_half_flits += 3;
+          if (cl_resp[r][t].b_valid && cl_req[r][t].b_ready) meter_half_flits += 2;
+          continue;
+        end
         if (mem_req[r][t].ar_valid && mem_resp[r][t].ar_ready) meter_half_flits += 2;
         if (mem_req[r][t].aw_valid && mem_resp[r][t].aw_ready) meter_half_flits += 2 * (2 + int'(mem_req[r][t].aw.len));
         if (cl_resp[r][t].r_valid && cl_req[r][t].r_ready) meter_half_flits += 3;
@@ -124,15 +131,10 @@
     end
 
     foreach (remote[j]) begin
-      int occupancy[cj_link_pkg::MaxVcs];
       if (remote[j].link >= group_count - 1) continue;
-      probe_remote_queue += remote[j].out_queue.size();
+      probe_remote_queue += remote[j].queued_flits();
       probe_remote_owed += remote[j].credits_owed.size();
-      for (int v = 0; v < cj_link_pkg::MaxVcs; v++) occupancy[v] = (v < NumVcs) ? remote[j].used[v] : 0;
-      if (remote[j].out_queue.size() > 0 && remote[j].out_due[0] <= now &&
-          !cj_link_pkg::credit_allows(occupancy, NumVcs, GlobalDepth, remote[j].cap,
-                                      int'(remote[j].out_queue[0].vc)))
-        probe_remote_stalls++;
+      if (remote[j].credit_stalled) probe_remote_stalls++;
     end
 
     // Deliveries split into requests at the memory ports and responses at the initiator ports
@@ -257,57 +259,41 @@
       $display("%s", line);
     end
     line = $sformatf("cycle %0d remote backlog", now);
-    foreach (remote[j]) line = {line, $sformatf(" g%0d:%0d", remote[j].group, remote[j].out_queue.size())};
-    $display("%s, forwarding %0d", line, route_traffic.delayed.size());
-  endfunction
-
-  // Packets of our group that cross a remote intermediate: nonminimal and diverted heads, and
-  // responses that the remote groups send back through another group
-  function automatic int detours_seen();
-    int total;
-    total = route_traffic.moved;
-    for (int r = 0; r < NumRouters; r++) total += route_check.nonminimal[r] + route_check.diverted[r];
-    return total;
+    foreach (remote[j]) line = {line, $sformatf(" g%0d:%0d", remote[j].group, remote[j].queued_flits())};
+    $display("%s, %0d packets between remote groups", line, route_traffic.fabric_packets());
   endfunction
 
   task automatic wait_route_traffic();
     while (!traffic_idle() || !route_traffic.idle()) @(posedge clk);
   endtask
 
-  // Uniform random or group shift at a given offered load, accepted flits counted at the AXI ports
+  // Uniform random or group shift at a given offered load, accepted flits counted at the AXI ports. The remote
+  // groups carry the same pattern among themselves and route all of it by the mode under test.
   task automatic run_throughput(bit shift, int mode, output real accepted, output real offered);
-    int load, warmup, window, spread, log_every, mirrored, detours_before;
-    bit mirror;
-    real lines, remote_lines, transit_rate;
+    int load, warmup, window, log_every;
+    real lines, remote_lines;
     if (!$value$plusargs("load=%d", load)) load = 100;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 1500;
     if (!$value$plusargs("window=%d", window)) window = 3000;
-    if (!$value$plusargs("spread=%d", spread)) spread = shift ? ((mode == 0) ? 0 : 87) : ((mode == 1) ? 100 : 0);
     set_mode(mode);
-    route_traffic.spread_percent = spread;
+    route_traffic.adaptive = 1;
 
     // Flits bound for one terminal per cycle: a line costs 2 flits each way on average
     offered = real'(load) / 100.0;
     if (shift) begin
+      // Only responses count, because the group before ours sends no requests to our clusters
       lines = offered / 2.0;
-      remote_lines = 0.0;
-      transit_rate = 2.0 * 8.0 * lines * real'(spread) / 100.0 / 7.0;
+      remote_lines = 8.0 * lines;
+      meter_responses_only = 1;
       stream_masters('{0, 1, 0, 0, 0}, (own_group + 1) % group_count);
     end else begin
-      // Each remote group has eight clusters, and 8 of the 72 clusters they draw from are ours
+      // Each group has eight clusters, and each of the other groups gets 8 of the 72 clusters they draw from
       lines = offered / 4.0;
       remote_lines = 8.0 * lines / 9.0;
-      transit_rate = 2.0 * remote_lines * real'(spread) / 100.0;
+      meter_responses_only = 0;
       stream_masters('{1, 8, 0, 0, 0}, -1);
     end
-
     if (!$value$plusargs("occupancy=%d", log_every)) log_every = 0;
-    // Under group shift every remote group carries the same traffic as ours, so it sends one packet
-    // through us for each packet of ours that crosses a remote intermediate. An offered rate would
-    // queue transit without limit in front of our responses once it exceeds what the link drains.
-    mirror = shift && !$test$plusargs("transit_offered");
-    mirrored = 0;
-    detours_before = detours_seen();
 
     meter_half_flits = 0;
     for (int cycle_index = 0; cycle_index < warmup + window; cycle_index++) begin
@@ -321,32 +307,30 @@
       for (int r = 0; r < NumRouters; r++)
       for (int t = 0; t < TermsUsed; t++) if (draw(lines)) master[r][t].bursts_left++;
       foreach (remote[j]) begin
-        int source, target;
+        int source;
         if (remote[j].link >= group_count - 1) continue;
         source = remote[j].group;
-        if (draw(remote_lines)) begin
-          int middle;
-          middle = (chance(spread) ? route_traffic.random_middle(source, own_group) : -1);
-          void'(route_traffic.request(source, random_cluster(), middle));
-        end
-        if (!mirror && draw(transit_rate)) begin
-          if (shift) target = (source + 1) % group_count;
-          else if (group_count >= 4) do target = pick(0, group_count - 1); while (target == source || target == own_group);
-          else target = own_group;
-          if (target != own_group) route_traffic.through_us(source, target);
-        end
-      end
-      while (mirror && mirrored < detours_seen() - detours_before) begin
-        int source;
-        do source = remote[pick(0, group_count - 2)].group; while ((source + 1) % group_count == own_group);
-        route_traffic.through_us(source, (source + 1) % group_count);
-        mirrored++;
+        if (shift) begin
+          int target;
+          target = (source + 1) % group_count;
+          if (target != own_group && draw(remote_lines)) route_traffic.background(source, target, 0, chance(50) ? 3 : 1, 1);
+        end else
+          for (int target = 0; target < group_count; target++) begin
+            if (target == source || !draw(remote_lines)) continue;
+            if (target == own_group) void'(route_traffic.request(source, random_cluster(), -2));
+            else route_traffic.background(source, target, 0, chance(50) ? 3 : 1, 1);
+          end
       end
     end
     meter_on = 0;
-    if (mirror) $display("group shift: %0d packets sent through our group by the remote groups", mirrored);
     accepted = real'(meter_half_flits) / 2.0 / real'(NumMasters * window);
     probe_report(window);
+    $display("remote groups: %0d packets among themselves, %0d of them through our group, %0d sent back through another group",
+             route_traffic.background_sent, route_traffic.background_through, route_traffic.moved);
+    for (int c = 0; c < 2; c++)
+    if (route_traffic.decided_total[c] > 0)
+      $display("remote groups, class %0d: %0d of %0d adaptive source decisions nonminimal", c,
+               route_traffic.decided_nonminimal[c], route_traffic.decided_total[c]);
     trim_masters();
     wait_route_traffic();
   endtask
@@ -378,6 +362,7 @@
     run_throughput(shift, mode, accepted, offered);
     $display("%s %s: offered %0.3f, accepted %0.3f flits per terminal per cycle", shift ? "group shift" : "uniform",
              mode_name(mode), offered, accepted);
+    if (!shift && mode == 1) $display("uniform Valiant: %0.0f%% of its 0.5 bound", 100.0 * accepted / 0.5);
     if (!shift && accepted < 0.75)
       fail($sformatf("uniform %s: accepted throughput %0.3f, specified at least 0.75", mode_name(mode), accepted));
     else if (shift && mode == 2 && accepted < 0.40)
@@ -662,9 +647,9 @@
   // Tiny class caps on local links, so the last credit is often spent as the idle timer expires
   task automatic run_last_credit();
     set_enable(0);
-    write_all(12'h034, 32'h0002_0002);
+    write_all(12'h034, 32'h0003_0003);
     foreach (link[l]) begin
-      link[l].cap = '{2, 2};
+      link[l].cap = '{3, 3};
       link[l].credit_delay = 40;
     end
     set_enable(1);

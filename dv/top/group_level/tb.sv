@@ -46,6 +46,8 @@ module tb;
   int quiet_enables[NumRouters];
   logic [31:0] quiet_sleep_req[NumRouters];
   int quiet_load_probes[NumRouters];
+  int rule_errors[NumRouters];
+  int rule_heads[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
     group_node u_node (
@@ -72,7 +74,9 @@ module tb;
         .quiet_file_probes_o(quiet_file_probes[r]),
         .quiet_enables_o    (quiet_enables[r]),
         .quiet_sleep_req_o  (quiet_sleep_req[r]),
-        .quiet_load_probes_o(quiet_load_probes[r])
+        .quiet_load_probes_o(quiet_load_probes[r]),
+        .rule_errors_o      (rule_errors[r]),
+        .rule_heads_o       (rule_heads[r])
     );
   end
 
@@ -93,6 +97,7 @@ module tb;
   bit record_hops;
 
 `include "group_route_scenarios.svh"
+`include "group_stress_scenarios.svh"
 
   // The clock starts after the first reset edge, so that every flop sees an asynchronous reset
   initial begin
@@ -383,15 +388,16 @@ module tb;
   // Every event counter against the reference, and the link ports also against their pins
   task automatic check_counters();
     group_apb_op router_op[NumRouters][4];
-    group_apb_op endpoint_op[NumRouters][8][5];
+    group_apb_op endpoint_op[NumRouters][8][6];
     group_apb_op port_op[NumRouters][32][4];
-    int timeouts_read, late_read, lifetime_read, timeouts_seen;
-    string endpoint_names[5] = '{"REQUESTS", "TIMEOUTS", "LATE_RESPONSES", "DECODE_ERRORS", "LIFETIME_DROPS"};
+    int timeouts_read, late_read, lifetime_read, timeouts_seen, cut_read, drops_read;
+    string endpoint_names[6] = '{"REQUESTS", "TIMEOUTS", "LATE_RESPONSES", "DECODE_ERRORS", "LIFETIME_DROPS",
+                                 "CUT_PACKETS"};
 
     for (int r = 0; r < NumRouters; r++) begin
       for (int i = 0; i < 4; i++) router_op[r][i] = apb[r].push(0, 12'h400 + 12'(4 * i), 0, 0);
       for (int k = 0; k < 8; k++)
-      for (int i = 0; i < 5; i++) endpoint_op[r][k][i] = apb[r].push(0, 12'h500 + 12'(32 * k + 4 * i), 0, 0);
+      for (int i = 0; i < 6; i++) endpoint_op[r][k][i] = apb[r].push(0, 12'h500 + 12'(32 * k + 4 * i), 0, 0);
       for (int p = 0; p < 32; p++)
       for (int i = 0; i < 4; i++) port_op[r][p][i] = apb[r].push(0, 12'h600 + 12'(16 * p + 4 * i), 0, 0);
     end
@@ -400,23 +406,28 @@ module tb;
     timeouts_read = 0;
     late_read = 0;
     lifetime_read = 0;
+    cut_read = 0;
+    drops_read = 0;
     for (int r = 0; r < NumRouters; r++) begin
       // Minimal routing only
       if (!route_checked) begin
         compare(r, 12'h400, router_op[r][0].read_data, 0, "NONMINIMAL");
         compare(r, 12'h404, router_op[r][1].read_data, 0, "PROGRESSIVE");
       end
-      compare(r, 12'h40C, router_op[r][3].read_data, counts.route_drops[r], "ROUTE_DROPS");
+      drops_read += int'(router_op[r][3].read_data);
+      if (counts.losses_known) compare(r, 12'h40C, router_op[r][3].read_data, counts.route_drops[r], "ROUTE_DROPS");
 
       for (int k = 0; k < 8; k++) begin
-        int expected[5];
+        int expected[6];
         expected = '{counts.requests[r][k], counts.timeouts[r][k], counts.late[r][k], counts.decode_errors[r][k],
-                     counts.lifetime_drops[r][k]};
+                     counts.lifetime_drops[r][k], counts.cut_packets[r][k]};
         timeouts_read += int'(endpoint_op[r][k][1].read_data);
         late_read += int'(endpoint_op[r][k][2].read_data);
         lifetime_read += int'(endpoint_op[r][k][4].read_data);
-        for (int i = 0; i < 5; i++) begin
+        cut_read += int'(endpoint_op[r][k][5].read_data);
+        for (int i = 0; i < 6; i++) begin
           if (!counts.timeouts_known && i inside {1, 2, 4}) continue;
+          if (!counts.losses_known && i == 5) continue;
           compare(r, 12'h500 + 12'(32 * k + 4 * i), endpoint_op[r][k][i].read_data, expected[i],
                   $sformatf("endpoint %0d %s", k, endpoint_names[i]));
         end
@@ -461,13 +472,13 @@ module tb;
           wakes = remote[j].meter.wakes;
           rising_wakes = remote[j].meter.rising_wakes;
         end
-        if (pins) begin
+        if (pins && counts.losses_known) begin
           if (flits_in > 32'(pins_in) || flits_in < 32'(pins_in - slack))
             fail($sformatf("router %0d: port %0d FLITS_IN %0d, %0d flits arrived with the link up", r, p, flits_in,
                            pins_in));
           else pass_check();
-          compare(r, 12'h604 + 12'(16 * p), flits_out, pins_out, $sformatf("port %0d FLITS_OUT (pins)", p));
         end
+        if (pins) compare(r, 12'h604 + 12'(16 * p), flits_out, pins_out, $sformatf("port %0d FLITS_OUT (pins)", p));
 
         // Terminal and loopback ports never sleep, and a port without a link never sees an acknowledge
         compare(r, 12'h608 + 12'(16 * p), port_op[r][p][2].read_data, sleep_cycles, $sformatf("port %0d SLEEP_CYCLES", p));
@@ -494,11 +505,18 @@ module tb;
       for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) timeouts_seen += master[r][t].timeouts_seen;
       $display("timeouts: %0d seen on the AXI ports, %0d counted, %0d lifetime drops, %0d late responses",
                timeouts_seen, timeouts_read, lifetime_read, late_read);
+      if (!counts.losses_known)
+        $display("losses: %0d cut packets, %0d route drops, %0d packets lost on the pins or in remote groups",
+                 cut_read, drops_read, counts.lost_outside);
       if (timeouts_read != timeouts_seen)
         fail($sformatf("TIMEOUTS add up to %0d, %0d lines answered SLVERR by timeout", timeouts_read, timeouts_seen));
-      else if (timeouts_read != lifetime_read + late_read)
+      else if (counts.losses_known && timeouts_read != lifetime_read + late_read)
         fail($sformatf("%0d timeouts, but %0d lifetime drops and %0d late responses", timeouts_read, lifetime_read,
                        late_read));
+      else if (!counts.losses_known &&
+               timeouts_read != lifetime_read + late_read + cut_read + drops_read + counts.lost_outside)
+        fail($sformatf("%0d timeouts, but %0d lifetime drops, %0d late responses and %0d lost packets", timeouts_read,
+                       lifetime_read, late_read, cut_read + drops_read + counts.lost_outside));
       else pass_check();
     end
   endtask
@@ -544,7 +562,18 @@ module tb;
 
   // Drained node, counters and interrupts, every remote request seen once
   task automatic final_checks();
+    int rule_total, heads_total;
     repeat (600) @(posedge clk);
+    rule_total = 0;
+    heads_total = 0;
+    for (int r = 0; r < NumRouters; r++) begin
+      rule_total += rule_errors[r];
+      heads_total += rule_heads[r];
+    end
+    $display("terminal links: %0d heads checked, %0d breaches of the link rule", heads_total, rule_total);
+    if (rule_total != 0) fail($sformatf("%0d breaches of the link rule on terminal links", rule_total));
+    else if (heads_total == 0) fail("the terminal link checkers saw no head");
+    else pass_check();
     for (int r = 0; r < NumRouters; r++) read_expect(r, 12'h004, 32'h0000FF03, "STATUS");
     check_counters();
     check_interrupts();
@@ -760,7 +789,7 @@ module tb;
       for (int e = 0; e < 2; e++) for (int v = 0; v < NumVcs; v++) if (link[l].used[e][v] != 0) return 0;
     end
     foreach (remote[j])
-    if (remote[j].out_queue.size() != 0 || remote[j].cable_flit.size() != 0 || remote[j].credit_cable.size() != 0 ||
+    if (!remote[j].output_idle() || remote[j].cable_flit.size() != 0 || remote[j].credit_cable.size() != 0 ||
         remote[j].credits_owed.size() != 0)
       return 0;
     foreach (remote[j]) for (int v = 0; v < NumVcs; v++) if (remote[j].used[v] != 0 || remote[j].out_used[v] != 0) return 0;
@@ -869,8 +898,7 @@ module tb;
 
   function automatic bit remotes_idle();
     foreach (remote[j])
-    if (remote[j].out_queue.size() != 0 || remote[j].cable_flit.size() != 0 || remote[j].late_flit.size() != 0 ||
-        remote[j].aged_left != 0 ||
+    if (!remote[j].output_idle() || remote[j].cable_flit.size() != 0 || remote[j].aged_left != 0 ||
         remote[j].misrouted_left != 0)
       return 0;
     return 1;
@@ -1058,6 +1086,12 @@ module tb;
       "errors": run_errors();
       "overwrite": run_overwrite();
       "interleave": run_interleave();
+      "linkreset": run_link_reset();
+      "hotstall": run_hot_stall();
+      "twostall": run_two_stall();
+      "storm": run_storm();
+      "tablefull": run_table_full();
+      "late": run_late();
       default: run_route_scenario(scenario);
     endcase
     final_checks();
