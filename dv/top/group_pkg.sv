@@ -612,6 +612,7 @@ package group_pkg;
     longint hold_until;
     int lost_heads;
     int downs;
+    int cut_sending;
 
     function new(int router_a, int port_a, int router_b, int port_b);
       router = '{router_a, router_b};
@@ -659,6 +660,7 @@ package group_pkg;
 
     // Link layer retrained with both nodes running
     function void link_down(int hold);
+      for (int e = 0; e < 2; e++) if (watcher[e].open_vc >= 0) cut_sending++;
       drop_state();
       hold_until = now + hold;
       downs++;
@@ -837,6 +839,7 @@ package group_pkg;
     int lost_packets;
     int poisoned_packets;
     int downs;
+    int cut_by_node;
 
     // Lanes toward the node
     flit_t cable_flit[$];
@@ -947,6 +950,7 @@ package group_pkg;
     // being sent is cut, which the node completes with filler flits.
     function void link_down(int hold);
       foreach (assembly[v]) if (assembly[v].size() > 0) lost_packets++;
+      if (checker_out.open_vc >= 0) cut_by_node++;
       drop_state();
       hold_until = now + hold;
       downs++;
@@ -959,11 +963,10 @@ package group_pkg;
       return total;
     endfunction
 
-    // Flits of one class waiting for this link or sent and not yet credited
+    // Flits of one class waiting for this link
     function int backlog(int msg_class);
       int total;
       total = 0;
-      for (int v = 3 * msg_class; v < 3 * msg_class + 3; v++) total += used[v];
       if (sending != null && sending.vc() / 3 == msg_class) total += sending.flits.size() - send_index;
       foreach (out_queue[i])
       if (out_queue[i].due <= now && out_queue[i].vc() / 3 == msg_class) total += out_queue[i].flits.size();

@@ -469,6 +469,13 @@ package group_route_pkg;
     int decided_nonminimal[2];
     int decided_total[2];
 
+    // Sources stop making requests at these limits, as their tracking tables would
+    int background_limit;
+    int request_limit;
+    int background_out[NumGroups];
+    int requests_out[NumGroups];
+    int background_skipped;
+
     // Traffic made here
     int next_tag;
     head_t pending[longint];
@@ -482,12 +489,20 @@ package group_route_pkg;
     int transit_sent;
     int transit_seen;
     int transit_waiting[longint];
+    bit transit_answer[longint];
 
     function new();
       next_tag = 0;
       fabric_delay = 20;
       threshold = 0;
       adaptive = 0;
+      background_limit = 1024;
+      request_limit = 256;
+      background_skipped = 0;
+      foreach (background_out[g]) begin
+        background_out[g] = 0;
+        requests_out[g] = 0;
+      end
       foreach (fabric[a, b]) begin
         fabric[a][b] = new();
         fabric[a][b].queued = '{0, 0};
@@ -518,6 +533,11 @@ package group_route_pkg;
       pending_line.delete();
       line_busy.delete();
       transit_waiting.delete();
+      transit_answer.delete();
+      foreach (background_out[g]) begin
+        background_out[g] = 0;
+        requests_out[g] = 0;
+      end
     endfunction
 
     // Flits of one class queued on a remote group's link toward another group, ours included
@@ -568,10 +588,16 @@ package group_route_pkg;
       return packet;
     endfunction
 
-    // Packet of one remote group toward another one, with no flits unless it crosses our group
+    // Packet of one remote group toward another one, with no flits unless it crosses our group. A request
+    // is answered by its target group, and its response ends the request at its source.
     function void background(int source, int target, int msg_class, int length, bit answered);
       fabric_packet packet;
       flit_t none[$];
+      if (answered && background_out[source] >= background_limit) begin
+        background_skipped++;
+        return;
+      end
+      if (answered) background_out[source]++;
       packet = carry(source, target, msg_class, length, none, now);
       packet.answered = answered;
       waiting.push_back(packet);
@@ -587,7 +613,9 @@ package group_route_pkg;
       end
       first = (packet.middle >= 0) ? packet.middle : packet.target;
       if (packet.middle == own_group && packet.flits.size() == 0) begin
-        through_us_packet(packet.source, packet.target, packet.msg_class, packet.length);
+        longint key;
+        key = through_us_packet(packet.source, packet.target, packet.msg_class, packet.length);
+        if (key >= 0) transit_answer[key] = packet.answered;
         background_through++;
       end else if (first == own_group) begin
         group_remote via;
@@ -614,6 +642,7 @@ package group_route_pkg;
         at = remote_of(here);
         if (at != null) at.answer(packet.flits);
       end else if (packet.answered) background(here, packet.source, 1, (packet.length == 1) ? 3 : 1, 0);
+      else if (background_out[here] > 0) background_out[here]--;
     endfunction
 
     function bit take(group_remote at, flit_t flits[$]);
@@ -740,7 +769,7 @@ package group_route_pkg;
       memory = memory_index(target);
       line = pick(0, 255);
       line_key = (longint'(memory) << 16) | longint'(source * 256 + line);
-      if (line_busy.exists(line_key) || remote_of(source) == null) return 0;
+      if (line_busy.exists(line_key) || remote_of(source) == null || requests_out[source] >= request_limit) return 0;
       if (middle >= 0 && remote_of(middle) == null) return 0;
       offset = region(source, line);
       if (!shadow.exists(line_key)) for (int b = 0; b < 64; b++) shadow[line_key][b] = init_byte(memory, offset + b);
@@ -776,6 +805,7 @@ package group_route_pkg;
       pending_line[key] = line;
       for (int b = 0; b < 64; b++) pending_data[key][b] = data[b];
       line_busy[line_key] = 1;
+      requests_out[source]++;
       requests_sent++;
       packet = carry(source, own_group, 0, flits.size(), flits, now);
       if (middle != -2) begin
@@ -787,13 +817,14 @@ package group_route_pkg;
     endfunction
 
     // Packet from one remote group to another that uses our group as its intermediate
-    function void through_us_packet(int source, int target, int msg_class, int length);
+    function longint through_us_packet(int source, int target, int msg_class, int length);
       head_t head;
       flit_t flits[$];
       flit_t flit;
       group_remote via;
+      longint key;
       via = remote_of(source);
-      if (via == null || remote_of(target) == null) return;
+      if (via == null || remote_of(target) == null) return -1;
       head = '0;
       head.src = make_node(source, pick(0, NumRouters - 1), pick(0, TermsUsed - 1));
       head.dst = make_node(target, pick(0, NumRouters - 1), pick(0, TermsUsed - 1));
@@ -816,14 +847,16 @@ package group_route_pkg;
       end
       route_in(flits, via, 3 * msg_class + 1, own_group);
       via.push(flits, PacketNormal, now);
-      transit_waiting[route_key(head_t'(flits[0].data))] = int'(head.length);
+      key = route_key(head_t'(flits[0].data));
+      transit_waiting[key] = int'(head.length);
       transit_sent++;
+      return key;
     endfunction
 
     function void through_us(int source, int target);
       int msg_class;
       msg_class = pick(0, 1);
-      through_us_packet(source, target, msg_class, chance(50) ? 3 : 1);
+      void'(through_us_packet(source, target, msg_class, chance(50) ? 3 : 1));
     endfunction
 
     function void take_own(group_remote at, flit_t flits[$]);
@@ -842,8 +875,11 @@ package group_route_pkg;
         else pass_check();
         transit_waiting.delete(key);
         transit_seen++;
-        if (adaptive && !head.kind[1])
-          background(at.group, int'(head.src.group), 1, (head.kind == KindReadReq) ? 3 : 1, 0);
+        if (transit_answer.exists(key)) begin
+          if (transit_answer[key]) background(at.group, int'(head.src.group), 1, (head.kind == KindReadReq) ? 3 : 1, 0);
+          else if (background_out[at.group] > 0) background_out[at.group]--;
+          transit_answer.delete(key);
+        end
         return;
       end
 
@@ -885,6 +921,7 @@ package group_route_pkg;
         pending_memory.delete(request_key);
         pending_line.delete(request_key);
         line_busy.delete(line_key);
+        requests_out[int'(request.src.group)]--;
         responses_checked++;
       end
     endfunction

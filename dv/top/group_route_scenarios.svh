@@ -325,8 +325,9 @@
     meter_on = 0;
     accepted = real'(meter_half_flits) / 2.0 / real'(NumMasters * window);
     probe_report(window);
-    $display("remote groups: %0d packets among themselves, %0d of them through our group, %0d sent back through another group",
-             route_traffic.background_sent, route_traffic.background_through, route_traffic.moved);
+    $display("remote groups: %0d packets among themselves, %0d of them through our group, %0d toward us through another group, %0d requests held back at their limit",
+             route_traffic.background_sent, route_traffic.background_through, route_traffic.moved,
+             route_traffic.background_skipped);
     for (int c = 0; c < 2; c++)
     if (route_traffic.decided_total[c] > 0)
       $display("remote groups, class %0d: %0d of %0d adaptive source decisions nonminimal", c,

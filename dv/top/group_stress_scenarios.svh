@@ -109,6 +109,13 @@
     $display("link reset: %0d router links and %0d remote links cut in the middle of 3-flit packets both ways",
              caught_router, caught_remote);
     $display("link reset: %0d cut packets dropped by our endpoints, %0d by remote groups", cut_total, poisoned);
+    begin
+      int cut_sending;
+      cut_sending = 0;
+      foreach (link[l]) cut_sending += link[l].cut_sending;
+      foreach (remote[j]) cut_sending += remote[j].cut_by_node;
+      $display("link reset: %0d packets of our nodes were being sent as their link went down", cut_sending);
+    end
     if (caught_router == 0 || caught_remote == 0)
       fail("no link went down with 3-flit packets half across it in both directions");
     else pass_check();
