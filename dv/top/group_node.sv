@@ -25,8 +25,7 @@ module group_node (
     output int                         quiet_enables_o,
     output logic                [31:0] quiet_sleep_req_o,
     output int                         quiet_load_probes_o,
-    output int                         rule_errors_o,
-    output int                         rule_heads_o
+    output int                         rule_packets_o
 );
 
   cj_dfr u_dfr (
@@ -66,8 +65,7 @@ module group_node (
   assign quiet_load_probes_o = group_quiet_pkg::load_probes;
 
   // Terminal link checkers bound in the endpoints
-  assign rule_errors_o       = group_rule_pkg::errors;
-  assign rule_heads_o        = group_rule_pkg::heads;
+  assign rule_packets_o      = group_rule_pkg::packets;
 
   // Terminal and loopback outputs never sleep, so the window waits for their requests inside the node
   assign quiet_sleep_req_o = u_dfr.sleep_req;

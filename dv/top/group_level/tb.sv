@@ -46,8 +46,7 @@ module tb;
   int quiet_enables[NumRouters];
   logic [31:0] quiet_sleep_req[NumRouters];
   int quiet_load_probes[NumRouters];
-  int rule_errors[NumRouters];
-  int rule_heads[NumRouters];
+  int rule_packets[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
     group_node u_node (
@@ -75,10 +74,50 @@ module tb;
         .quiet_enables_o    (quiet_enables[r]),
         .quiet_sleep_req_o  (quiet_sleep_req[r]),
         .quiet_load_probes_o(quiet_load_probes[r]),
-        .rule_errors_o      (rule_errors[r]),
-        .rule_heads_o       (rule_heads[r])
+        .rule_packets_o     (rule_packets[r])
     );
   end
+
+  // Link rule at the pins of every link port, both directions, against the buffer at the far end
+  logic [1:0][CountWidth-1:0] check_cap[NumRouters][30:8];
+  int unsigned check_packets[NumRouters][30:8][2];
+  int unsigned check_filled[NumRouters][30:8][2];
+
+  for (genvar r = 0; r < NumRouters; r++) begin : g_rule
+    for (genvar i = 0; i < 5; i++) begin : g_port
+      localparam int Port = UsedPorts[i];
+      localparam logic [CountWidth-1:0] Depth = CountWidth'((Port >= FirstGlobal) ? GlobalDepth : LocalDepth);
+
+      cj_link_check #(
+          .Name($sformatf("router %0d port %0d out", r, Port))
+      ) u_out (
+          .clk_i      (clk),
+          .rst_ni     (rst_n),
+          .link_up_i  (link_up[r][Port]),
+          .flit_i     (tx_flit[r][Port]),
+          .credit_i   (tx_credit[r][Port]),
+          .depth_i    (Depth),
+          .class_cap_i(check_cap[r][Port]),
+          .packets_o  (check_packets[r][Port][0]),
+          .filled_o   (check_filled[r][Port][0])
+      );
+
+      cj_link_check #(
+          .Name($sformatf("router %0d port %0d in", r, Port))
+      ) u_in (
+          .clk_i      (clk),
+          .rst_ni     (rst_n),
+          .link_up_i  (link_up[r][Port]),
+          .flit_i     (rx_flit[r][Port]),
+          .credit_i   (rx_credit[r][Port]),
+          .depth_i    (Depth),
+          .class_cap_i(check_cap[r][Port]),
+          .packets_o  (check_packets[r][Port][1]),
+          .filled_o   (check_filled[r][Port][1])
+      );
+    end
+  end
+
 
   group_master master[NumRouters][TermsUsed];
   group_memory memory[NumRouters][TermsUsed];
@@ -95,6 +134,17 @@ module tb;
   longint rx_seen[longint];
   int hop_latency[$];
   bit record_hops;
+
+  // Class caps follow the link models, which the scenarios set with the registers
+  always @(posedge clk) begin
+    if (running) begin
+      foreach (link[l])
+      for (int e = 0; e < 2; e++)
+      check_cap[link[l].router[e]][link[l].port[e]] <= {CountWidth'(link[l].cap[1]), CountWidth'(link[l].cap[0])};
+      foreach (remote[j])
+      check_cap[remote[j].router][remote[j].port] <= {CountWidth'(remote[j].cap[1]), CountWidth'(remote[j].cap[0])};
+    end
+  end
 
 `include "group_route_scenarios.svh"
 `include "group_stress_scenarios.svh"
@@ -562,17 +612,22 @@ module tb;
 
   // Drained node, counters and interrupts, every remote request seen once
   task automatic final_checks();
-    int rule_total, heads_total;
+    int terminal_packets, link_packets, filled;
     repeat (600) @(posedge clk);
-    rule_total = 0;
-    heads_total = 0;
+    terminal_packets = 0;
+    link_packets = 0;
+    filled = 0;
     for (int r = 0; r < NumRouters; r++) begin
-      rule_total += rule_errors[r];
-      heads_total += rule_heads[r];
+      terminal_packets += rule_packets[r];
+      foreach (UsedPorts[i])
+      for (int d = 0; d < 2; d++) begin
+        link_packets += int'(check_packets[r][UsedPorts[i]][d]);
+        filled += int'(check_filled[r][UsedPorts[i]][d]);
+      end
     end
-    $display("terminal links: %0d heads checked, %0d breaches of the link rule", heads_total, rule_total);
-    if (rule_total != 0) fail($sformatf("%0d breaches of the link rule on terminal links", rule_total));
-    else if (heads_total == 0) fail("the terminal link checkers saw no head");
+    $display("link rule: %0d packets checked on terminal links and %0d on link ports, %0d of them with filler flits",
+             terminal_packets, link_packets, filled);
+    if (terminal_packets == 0) fail("the terminal link checkers saw no packet");
     else pass_check();
     for (int r = 0; r < NumRouters; r++) read_expect(r, 12'h004, 32'h0000FF03, "STATUS");
     check_counters();

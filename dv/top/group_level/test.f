@@ -7,6 +7,7 @@ dv/top/group_level/group.vlt
 +incdir+dv/top
 dv/common/cj_link_pkg.sv
 dv/endpoint/ep_ref_pkg.sv
+dv/common/cj_link_check.sv
 dv/top/group_rule_pkg.sv
 dv/top/group_node.sv
 dv/top/group_pkg.sv
