@@ -64,26 +64,36 @@ and hands over every head with its port already known.
 Flow control
 ------------
 
-Links switch whole packets (virtual cut-through). Every output port has a credit manager that counts, per
-VC, the flits sent and not yet credited against a downstream buffer of B flits. Each VC has three reserved
-slots, one packet of the largest size, and the rest, B - 18, is a shared pool. Each class may hold at most
-its cap of the pool (three quarters by default), so a blocked class can't starve the other. B follows the
-port role: 64 for local, terminal-input and loopback buffers, 512 for global ones and ``eject_depth`` (50) for
-an endpoint's ejection buffer. On a terminal output the caps are fixed at 16 per class, which makes the
-credit manager an exact model of the ejection buffer (three slots per VC and a pool of 16 per class). The
-shared pool of 32 never binds there.
+Links switch whole packets (virtual cut-through). Every output port has a credit manager that counts, per VC,
+the flits sent and not yet credited (``used[v]``) against a downstream buffer of B flits. Each VC owns 3
+reserved flits, one packet of the largest size, and the rest, B - 18, is a shared pool. The flits a VC holds
+beyond its reserve count against the pool, and each class may hold at most its cap of the pool (three quarters
+by default), so a blocked class can't starve the other. B follows the port role: 64 for local and loopback,
+512 for global and ``eject_depth`` (50) for terminal ports. The cap comes from ``class_cap_global`` on a
+global port and from ``class_cap_local`` on local and loopback ports. On terminal ports the caps are 16 per
+class, and the pool of 32 then never binds, so the credit manager models the ejection buffer exactly (3
+reserved flits per VC and 16 flits per class).
 
-A head draws the credits of its whole packet in the VC output pick, and at most one head per output and
-cycle does so. The credit manager keeps a registered ready bit per VC, set when a packet of three flits
-would fit, and the allocators read nothing else. The ready bits must be exact in the cycle after a draw,
-because the next head for the same output may be granted then, so the manager works out the next ready bits
-for every possible draw (VC and length) in parallel with the allocator and lets the draw only select among
-them. Waiting for room for three flits costs a one-flit packet at most two slots near a full pool.
+The head of an L-flit packet may go on VC v only if, with ``used[v]`` raised by L, the pool use stays within
+B - 18 and its class within its cap. The head draws all L credits, and the body flits need no further check.
+The credit manager keeps a registered ready bit per VC that says whether a 3-flit packet would be allowed,
+which is conservative for shorter packets. The VC allocator's output pick reads these bits and draws in the
+same cycle, so the bits must be exact in the cycle after every draw. To close that loop at 2,604 ps, the
+credit manager works out next cycle's ready bits for every draw the allocator could make (none, or any VC
+with any length) and the draw only selects one of them. Each candidate needs only small numbers. A VC
+holding n flits takes min(n, 3) more pool flits for another 3-flit packet, and an L-flit draw takes
+max(n + L, 3) - max(n, 3). These are compared with the free pool and class room, which come from registers.
 
-Because a packet is granted only with credits for all its flits, nothing inside the router waits on a
-downstream buffer after allocation. Every flit entering a column buffer already owns its downstream slot,
-and column buffers always drain once the link is up and awake. The input port keeps the same
-reserved-plus-pool bookkeeping for its own buffer and asserts that no head arrives in breach of it.
+For example, take B = 64 (a pool of 46, caps of 34). VC 0 holds 33 flits, so it uses 30 pool flits, and a
+3-flit packet more would use 33, within the cap, so VC 0 is ready. It draws a 3-flit packet. In the next
+cycle it uses 33 pool flits, another packet would need 36, and its ready bit is low. VC 1 of the same class
+holds nothing, so its packet fits in its reserve and it stays ready.
+
+Buffer size and caps are registered inside the credit manager and reach the ready bits two cycles after
+they change, so they must only change while the port is drained. The endpoint's injection credits use the
+same unit with the link always up. Counts are kept only in the ``LinkUp`` state of the link guard (see
+`Link restart`_). The counters and the ready bits load only on a draw, a credit or a change of the ready
+bits or the configuration, so an idle output keeps its clock gate closed.
 
 The reservation is one whole packet per VC, where the requirements give one flit, because a cut-through head
 needs room for its whole packet before it leaves. With one reserved flit a VC would wait for pool space held
@@ -91,18 +101,41 @@ by packets of lower-ranked VCs, which brings back a cyclic dependency. The first
 with an output VC held from VC grant to tail grant. Under minimal routing a link carries about one VC per
 class, so every output acted as two single servers and one router saturated at 0.49 flits per port and cycle.
 
-Link state
-~~~~~~~~~~
+A flit enters a column buffer already owning its downstream slot, and column buffers always drain once the
+link is up and awake. The column slots of a packet are reserved at its head's switch grant through
+``col_free``. Credits come back one per cycle per port and are accepted while the port sleeps.
 
-Each output has a link guard in front of its output port. It registers ``link_up`` and keeps a state:
-down while the link is down, flush from the rise of ``link_up`` until no packet committed during the down
-period is left, and up. It also counts the packets committed to the output (granted in the VC output pick)
-whose tail has not yet passed it. While down, every ready bit is set and no draw is counted, so heads
-already buffered for the output are granted and then discarded whole at the guard. A packet being sent when
-the link falls loses its remaining flits there, and the far input completes it with filler flits. While
-flushing, no ready bit is set and the guard keeps discarding, so packets granted without counted credits never
-reach the new link. New heads for a down output are dropped at the receive stage instead, so the committed
-count drains and ``link_ready`` can rise. Every discarded packet counts once in ``ROUTE_DROPS``.
+Link restart
+~~~~~~~~~~~~
+
+A packet is committed to an output when its head draws credits at the VC grant, and it stays committed until
+its tail leaves cj_link_guard, sent or discarded. The guard registers ``link_up`` and keeps one of three
+states, which the credit manager and the UGAL estimator also use.
+
+=============  ===============================================  ==========================================
+State          Entered                                          Output side
+=============  ===============================================  ==========================================
+``LinkDown``   in the cycle after ``link_up`` is seen low       counts held at 0, every VC ready, draws not
+                                                                counted, every drained flit discarded
+``LinkFlush``  after ``link_up`` is seen high, while packets    counts at 0, no VC ready, every drained
+               committed before are left                        flit discarded
+``LinkUp``     once no packet is committed at the start of a    counts live, flits sent
+               cycle and none is committed in it
+=============  ===============================================  ==========================================
+
+Discarding in ``LinkDown`` includes the rest of a packet whose head was already on the link when it fell,
+which the far end completes with filler flits. Every discarded head pulses ``drop_o`` once, and that packet
+counts in ROUTE_DROPS. Packets never interleave at the drain, so one open-packet flag is enough to check the
+framing. Because no VC is ready in ``LinkFlush``, nothing new is committed there, and the flush ends once the
+packets of the down period and those cut by the fall have drained. Only then do counts go live, so nothing
+drawn against the old far-end buffer reaches the new one. New heads for a down output are dropped at
+the receive stage, so the committed count drains and ``link_ready`` can rise.
+
+For example, an output sends the head of a 3-flit packet and link-up falls before its body drains. The
+body is discarded without a drop, because the head was sent. Two more packets are drawn while the link is
+down, and link-up rises while their flits are still on their way through the crossbar. The guard enters
+``LinkFlush``, discards both when they drain (two drops), and is in ``LinkUp`` from the second cycle
+after the last tail.
 
 Input port and buffer
 ---------------------
@@ -289,17 +322,24 @@ Crossbar
 
 The crossbar is an 8 x 8 array of 4x4 subswitches. Row r holds inputs 4r to 4r + 3 and column c outputs 4c
 to 4c + 3. An input drives its row bus in cycle 7 and the flit is written into the column buffer of (row,
-output), which holds ``column_depth`` (8) flits. Row bus and column registers load only on a grant. A head
-grant reserves column slots for its whole packet, and ``col_free`` tells the switch allocator that three
-slots are free.
+output), which holds ``column_depth`` (8) flits. Row bus and column registers load only with a flit.
 
-Each output numbers its packets in head-grant order, and several head grants in one cycle are numbered in
-row order. The number travels with the head, and the output drains its column buffers packet by packet in
-that order. Once it has sent a head it takes flits from that row only, until the tail. A body flit that has
-not reached its column buffer yet leaves the link idle for a cycle. For example, if output 12 receives head
-grants from inputs 13 (row 3) and 5 (row 1) in cycle 4 and from input 2 (row 0) in cycle 5, the packets leave
-in the order 5, 13, 2, each one whole. ``pending_o`` tells the output port that a flit or reservation for it
-is in the crossbar, which counts as busy for the idle timer.
+A head grant reserves column slots for its whole packet (``length``) and takes the output's next packet
+number, several head grants of one cycle numbered in row order. A body grant carries the next flit of the
+packet in progress from that row and reserves nothing. ``col_free`` is high while the column has room for a
+3-flit packet (at most 5 of 8 slots reserved), read from registers. ``pending_o`` is high while any slot
+for the output is reserved, which covers every flit in the crossbar.
+
+The output sends the head whose number is next and then only flits of that row until the tail. When the
+next flit of the open packet has not reached its column, the output idles for that cycle. It never sends
+another flit between a head and its tail. For example, output 12 receives the head of a 3-flit packet from
+input 13 (row 3) and a 1-flit packet from input 5 (row 1) in cycle 4, and a head from input 2 (row 0) in
+cycle 5. The packets leave in the order 5, 13, 2, and if the second flit from input 13 is a cycle late, the
+output idles for one cycle between the head and that flit.
+
+The oldest flit of each column buffer sits in a front register, so the drain select is a number compare
+and an 8-row AND-OR from registers, and the storage read mux stays off the path to the transmit register.
+The output port takes ``out_flit_o`` whenever its ``ready_o`` is high.
 
 Output port and power
 ---------------------
@@ -315,7 +355,7 @@ register holds a head for it. After ``IDLE_TIME``
 cycles without being busy it raises ``sleep_req``. Any busy cycle drops the request at once, and the packet
 is allocated and moved into the column buffers while the link wakes. The timer stays clear until request and
 acknowledge are both low again. ``ready_o`` toward the crossbar is high only with the link up and both
-handshake signals low. While the link is down the port takes flits from the crossbar and discards them.
+handshake signals low. The link guard discards what the crossbar drains while the link is not up.
 
 The idle timer keeps the time base value at which the port went idle and compares the difference with
 ``IDLE_TIME``, so it needs no clock while it waits. It clears in the cycle the request rises and stays clear
@@ -340,7 +380,7 @@ allocator slice     32     input p has a candidate or a registered pick, or an o
 column group        32     one of the output's column buffers has a grant in flight or a flit to pop
 output port         32     a flit arrives from the crossbar or sits in the transmit register, a credit or draw
                            changes a count, the idle timer arms or clears, the sleep request or acknowledge
-                           changes, or the link guard has a count to settle
+                           changes, or the link state changes
 status              1      a received-flit event, a link ready flag or the drained flag changes
 ==================  =====  ==================================================================================
 

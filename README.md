@@ -60,8 +60,8 @@ bad drivers, and `make mutants` runs the deliberate test bugs of `dv/mutants.tsv
 or to `clk_i`, and fails on a flop on `clk_i` without a load enable that is not one of the structures the
 specification lets stay clocked. It starts from the netlist that `make elab` keeps when that is up to date
 (1.8 CPU minutes instead of 4.6 to 5.6), as the test plan describes in section "Clock gating structure".
-`make formal` proves with SymbiYosys the bellow's ordering and the tracking table's tag uniqueness with
-response reservation (test plan, section "Formal"), and that the mutants that pass their tests (M014, M023 and M028) cannot be
+`make formal` proves with SymbiYosys credit conservation on one port with two VCs, the bellow's ordering and
+the tracking table's tag uniqueness with response reservation (test plan, section "Formal"), and that the mutants that pass their tests (M014, M023 and M028) cannot be
 told from the original design, as described in the test plan, section "Mutant equivalence proofs".
 
 A test is a folder under `dv/` with a `test.f` file list and a `run.args` file that holds the plusargs of one
@@ -160,19 +160,20 @@ say which paths are of that kind.
 | Setup slack at the slow corner, cj_endpoint (250,412 cells, 289,494 after repair_design, 65,131 µm²) | no negative slack at 2,604 ps | met, 0 of 46,502 endpoints failing, worst +307 ps from `estimate_i` to the inject stage. No combinational path joins an AXI input to an AXI output | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 367,123 cells) | no negative slack at 2,604 ps | met, 0 of 56,163 failing. Event flops to their counters +1,590 ps, configuration flops to the endpoint's route pick +369 ps | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f`, path figures from an OpenSTA query on its netlist |
 | Setup slack across cj_ugal and the progressive re-evaluation (cj_syn_progressive, port 8, 73,177 cells) | no negative slack at 2,604 ps | met, 0 of 8,580 failing. Table to the input list +1,174 ps, to `rx_head_port_o` +394 ps against the unit budget | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
+| Credit conservation (one port, 2 VCs, buffer of 6 to 14 flits): counts equal buffered flits plus credits on their way, stay within 0 to B, and the receiver never overflows | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots): every read returns the last write of its slot, and two VCs read in write order | proof | proved, unbounded (abc pdr), each with a planted fault that is caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 from reset (abc bmc3), with a planted fault that is caught | `make formal` |
 | Setup slack, cj_vc_alloc alone (129,677 cells, 15,082 µm²) | no negative slack at 2,604 ps | register to register met, worst slack +935 ps (-201 ps before the VC grant was registered), and `va_grant_o` leaves a flop. WNS -146 ps, TNS -2,245 ps, all on the pass-through from `cand_i` to `request_port_o` | `make synth SYN_TOP=cj_vc_alloc SYN_FILES=rtl/router.f`, the register-to-register figure from an OpenSTA query on its netlist |
 | Setup slack, cj_switch_alloc alone (124,742 cells, 13,249 µm²) | no negative slack at 2,604 ps | WNS -58 ps, TNS -10,643 ps, only on pass-through paths from `avoid_bank_i` to `release_o`, `draw_o` and `sa_grant_o`. `can_send_i` reaches the pick registers with 229 ps to spare. Before the credit check moved to the input pick, WNS was -1,218 ps from `can_send_i` to `draw_o` | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
 | Setup slack, cj_sa_input_pick alone (2,976 cells, 307 µm²) | no negative slack at 2,604 ps | met, worst slack +678 ps from `cand_i` to the pick registers (-207 ps before the VC order was taken from registers) | `make synth SYN_TOP=cj_sa_input_pick SYN_FILES=rtl/router.f` |
-| Setup slack, cj_credit_mgr alone (1,161 cells, 140 µm²) | no negative slack at 2,604 ps | WNS -217 ps, TNS -802 ps, all from the configuration inputs `depth_i` and `class_cap_i` to `active_o` and `can_send_o` | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
-| Setup slack, cj_xbar_output alone (81,814 cells, 12,642 µm²) | no negative slack at 2,604 ps | met, worst slack +261 ps. The column drain leaves its buffers at 771 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
+| Setup slack, cj_credit_mgr alone (4,136 cells, 461 µm²) | no negative slack at 2,604 ps | register endpoints met, worst slack +463 ps from `state_i`, and `draw_i` only selects among the precomputed ready bits. WNS -195 ps, only on the pass-through paths to the clock enable `active_o` | `make synth SYN_TOP=cj_credit_mgr SYN_FILES=rtl/router.f` |
+| Setup slack, cj_xbar_output alone (90,963 cells, 13,743 µm²) | no negative slack at 2,604 ps | met, worst slack +220 ps. The whole-packet drain leaves its front registers at 645 ps | `make synth SYN_TOP=cj_xbar_output SYN_FILES=rtl/router.f` |
 | Setup slack, cj_route_compute alone (6,258 cells, 627 µm²) | no negative slack at 2,604 ps | met, worst slack +537 ps | `make synth SYN_TOP=cj_route_compute SYN_FILES=rtl/router.f` |
 | Setup slack, cj_input_port alone, 512-flit port 23 (46,368 cells, 14,792 µm²) | no negative slack at 2,604 ps | WNS -452 ps, only on the 5 pass-through paths from `reeval_i` to `rx_head_port_o`. `reeval_i` leaves cj_ugal flops in the router, where these paths pass. From `sa_grant_i`, the epoch counts take 837 ps (1,055 ps before the select on the pop) and the list window 312 ps (641 ps before) | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=23` |
 | Setup slack, cj_input_port alone, 64-flit port 8 (35,922 cells, 7,516 µm²) | no negative slack at 2,604 ps | WNS -502 ps, only on the same 5 pass-through paths | `make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=8` |
 | Setup slack, cj_output_port alone (1,348 cells, 208 µm²) | no negative slack at 2,604 ps | WNS -326 ps, only on the pass-through from `time_i` to the clock enable `active_o`, timed before the sleep and wake events were decoded in the cycle of the change. `time_i` leaves a flop in the router | `make synth SYN_TOP=cj_output_port SYN_FILES=rtl/router.f` |
-| Setup slack, cj_link_guard alone (289 cells, 39 µm²) | no negative slack at 2,604 ps | WNS -497 ps, only on the pass-through from `flit_i` to the clock enable `active_o` | `make synth SYN_TOP=cj_link_guard SYN_FILES=rtl/router.f` |
-| Setup slack, cj_column_buffer alone (10,047 cells, 1,556 µm²) | no negative slack at 2,604 ps | met, worst slack +355 ps | `make synth SYN_TOP=cj_column_buffer SYN_FILES=rtl/router.f` |
+| Setup slack, cj_link_guard alone (111 cells, 15 µm²) | no negative slack at 2,604 ps | met, worst slack +172 ps from `draw_valid_i` to the clock enable `active_o` | `make synth SYN_TOP=cj_link_guard SYN_FILES=rtl/router.f` |
+| Setup slack, cj_column_buffer alone (11,137 cells, 1,689 µm²) | no negative slack at 2,604 ps | met, worst slack +336 ps | `make synth SYN_TOP=cj_column_buffer SYN_FILES=rtl/router.f` |
 | Mutants (deliberate one-line test bugs) | every mutant killed | 27 of 30 killed, the other 3 proved equivalent (next row) | `make mutants` |
 | Surviving mutants proved equivalent | a new test or an equivalence proof for each survivor | M014, M023 and M028 proved (M014 at 4 ports and 2 VCs, M023 at 16 tracking entries), with the three counterexample checks | `make formal` |
 | Flop bits outside every clock gate that load in every cycle | only the structures listed in the specification, section "Idle power" | 20 bits, the time base and the reset synchronizer, both listed. The listed sleep-time base (32 bits) and 12,803 more bits outside the gates have a load enable | `make gatecheck` |
@@ -308,8 +309,8 @@ weakness found while testing.
 
 ### Power, structure and verification gaps
 
-- make pnr, coverage, the idle-power run (gate-level activity, report_power at the typical corner) and the
-  formal proof of credit conservation on one port with two VCs are not set up.
+- make pnr, coverage and the idle-power run (gate-level activity, report_power at the typical corner) are not
+  set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr proved only 19 of its 24
   assertions in 15 minutes, so a full table and the timeout sweep are covered by simulation alone.
 - The group quiet check watches the clock-gate, SRAM and register-file enables and the load enables of the
