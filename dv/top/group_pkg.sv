@@ -613,6 +613,10 @@ package group_pkg;
     int lost_heads;
     int downs;
     int cut_sending;
+    int late_flits;
+
+    // A 3-flit packet whose head has reached end e and whose tail has not
+    bit arriving[2];
 
     function new(int router_a, int port_a, int router_b, int port_b);
       router = '{router_a, router_b};
@@ -642,6 +646,7 @@ package group_pkg;
         sleep_ack[e] = 0;
         ack_armed[e] = 0;
         wake_armed[e] = 0;
+        arriving[e] = 0;
         for (int v = 0; v < NumVcs; v++) used[e][v] = 0;
         watcher[e].reset();
       end
@@ -679,12 +684,12 @@ package group_pkg;
         other = 1 - e;
 
         // Transmit side of end e. A port registers link-up, so a flit in the first cycles after it fell is
-        // discarded on the pins.
+        // discarded on the pins. Its packet was committed to a down output, which counts it.
         if (tx_flit[e].valid && !up) begin
           if (now - down_time > DownGrace) fail($sformatf("%s: end %0d sent a flit while link down", name, e));
           else begin
             flits_out[e]++;
-            if (tx_flit[e].head) lost_heads++;
+            late_flits++;
           end
         end else if (tx_flit[e].valid) begin
           int vc;
@@ -725,8 +730,11 @@ package group_pkg;
           void'(flit_due[e].pop_front());
           rx_flit[other] = flit_wire[e].pop_front();
           busy = 1;
-          if (up) flits_in[other]++;
-          else begin
+          if (up) begin
+            flits_in[other]++;
+            if (rx_flit[other].head) arriving[other] = length_of(rx_flit[other]) == 3;
+            else if (rx_flit[other].tail) arriving[other] = 0;
+          end else begin
             stale_flits++;
             if (rx_flit[other].head) lost_heads++;
           end
@@ -840,6 +848,8 @@ package group_pkg;
     int poisoned_packets;
     int downs;
     int cut_by_node;
+    int late_flits;
+    bit arriving;
 
     // Lanes toward the node
     flit_t cable_flit[$];
@@ -918,6 +928,7 @@ package group_pkg;
       end
       credits_owed.delete();
       sending = null;
+      arriving = 0;
       checker_out.reset();
       checker_in.reset();
     endfunction
@@ -1236,7 +1247,7 @@ package group_pkg;
         if (now - down_time > DownGrace) fail($sformatf("remote group %0d: flit while link down", group));
         else begin
           flits_out++;
-          if (tx_flit.head) lost_packets++;
+          late_flits++;
         end
       end else if (tx_flit.valid) begin
         int vc;
@@ -1337,6 +1348,8 @@ package group_pkg;
           end else begin
             flits_in++;
             if (rx_flit.head) count_head(head_t'(rx_flit.data), kind);
+            if (rx_flit.head) arriving = length_of(rx_flit) == 3;
+            else if (rx_flit.tail) arriving = 0;
           end
         end
         if (credit_cable.size() > 0 && credit_cable_due[0] <= now) begin
@@ -1643,6 +1656,12 @@ package group_pkg;
     int issued[5];
     int timeouts_seen;
 
+    // Line latency from the AR or AW handshake to the last R beat or B, and cycles a request waits for ready
+    longint issue_time[2][256][$];
+    longint latency_sum;
+    int latency_count;
+    longint ready_waits;
+
     function new(int router, int term);
       this.router = router;
       this.term = term;
@@ -1674,6 +1693,8 @@ package group_pkg;
       for (int id = 0; id < 256; id++) begin
         read_out[id].delete();
         write_out[id].delete();
+        issue_time[0][id].delete();
+        issue_time[1][id].delete();
         read_beat[id] = 0;
       end
       aw_pending.delete();
@@ -1919,6 +1940,10 @@ package group_pkg;
       if (read_beat[id] == burst.beats()) begin
         read_beat[id] = 0;
         void'(read_out[id].pop_front());
+        if (issue_time[0][id].size() > 0) begin
+          latency_sum += now - issue_time[0][id].pop_front();
+          latency_count++;
+        end
         memref.on_read_done(burst);
         in_flight--;
         bursts_done++;
@@ -1951,6 +1976,10 @@ package group_pkg;
                        expected));
       else pass_check();
       void'(write_out[id].pop_front());
+      if (issue_time[1][id].size() > 0) begin
+        latency_sum += now - issue_time[1][id].pop_front();
+        latency_count++;
+      end
       memref.on_write_done(burst);
       in_flight--;
       bursts_done++;
@@ -1966,6 +1995,7 @@ package group_pkg;
         count_burst(burst);
         if (!burst.decerr && remote_target(burst)) remote_expect.add(burst);
         write_out[burst.ax.id].push_back(burst);
+        issue_time[1][burst.ax.id].push_back(now);
         w_order.push_back(burst);
         in_flight++;
       end
@@ -1983,8 +2013,10 @@ package group_pkg;
         count_burst(burst);
         if (!burst.decerr && remote_target(burst)) remote_expect.add(burst);
         read_out[burst.ax.id].push_back(burst);
+        issue_time[0][burst.ax.id].push_back(now);
         in_flight++;
       end
+      if ((req.ar_valid && !rsp.ar_ready) || (req.aw_valid && !rsp.aw_ready)) ready_waits++;
       if (rsp.r_valid && req.r_ready) check_read(rsp.r);
       if (rsp.b_valid && req.b_ready) check_write(rsp.b);
 

@@ -119,6 +119,11 @@
     probe_memory_flight = 0;
     probe_remote_requests = route_traffic.requests_sent;
     probe_half_flits = '{0, 0, 0, 0};
+    foreach (master[r, t]) begin
+      master[r][t].latency_sum = 0;
+      master[r][t].latency_count = 0;
+      master[r][t].ready_waits = 0;
+    end
   endfunction
 
   function automatic void probe_step();
@@ -176,6 +181,19 @@
     $display("masters: %0.1f bursts queued, %0.1f in flight; memories: %0.1f outstanding (means per cluster)",
              real'(probe_master_queue) * scale / NumMasters, real'(probe_master_flight) * scale / NumMasters,
              real'(probe_memory_flight) * scale / NumMasters);
+    begin
+      longint latency, lines, waits;
+      latency = 0;
+      lines = 0;
+      waits = 0;
+      foreach (master[r, t]) begin
+        latency += master[r][t].latency_sum;
+        lines += master[r][t].latency_count;
+        waits += master[r][t].ready_waits;
+      end
+      $display("masters: %0.1f cycles mean line latency, a request waiting for ready in %0.0f%% of cycles",
+               real'(latency) / real'((lines > 0) ? lines : 1), 100.0 * real'(waits) * scale / NumMasters);
+    end
   endfunction
 
   task automatic read_reg(int r, logic [11:0] addr, output logic [31:0] data);
@@ -270,11 +288,12 @@
   // Uniform random or group shift at a given offered load, accepted flits counted at the AXI ports. The remote
   // groups carry the same pattern among themselves and route all of it by the mode under test.
   task automatic run_throughput(bit shift, int mode, output real accepted, output real offered);
-    int load, warmup, window, log_every;
+    int load, warmup, window, log_every, write_percent;
     real lines, remote_lines;
     if (!$value$plusargs("load=%d", load)) load = 100;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 1500;
     if (!$value$plusargs("window=%d", window)) window = 3000;
+    if (!$value$plusargs("write_percent=%d", write_percent)) write_percent = 50;
     set_mode(mode);
     route_traffic.adaptive = 1;
 
@@ -294,6 +313,7 @@
       stream_masters('{1, 8, 0, 0, 0}, -1);
     end
     if (!$value$plusargs("occupancy=%d", log_every)) log_every = 0;
+    foreach (master[r, t]) master[r][t].write_percent = write_percent;
 
     meter_half_flits = 0;
     for (int cycle_index = 0; cycle_index < warmup + window; cycle_index++) begin

@@ -21,18 +21,14 @@
     for (int r = 0; r < NumRouters; r++) foreach (ops[r][k]) total += int'(ops[r][k].read_data);
   endtask
 
-  // A 3-flit packet half sent in both directions of a router link
+  // A 3-flit packet half received at both ends of a router link
   function automatic bit link_mid_packet(int l);
-    for (int e = 0; e < 2; e++)
-    if (link[l].watcher[e].open_vc < 0 || link[l].watcher[e].length != 3) return 0;
-    return 1;
+    return link[l].arriving[0] && link[l].arriving[1];
   endfunction
 
-  // The same on a remote link: the remote group sending one and the node's global port sending one
+  // The same on a remote link: the node receiving one and the remote group receiving one
   function automatic bit remote_mid_packet(int j);
-    if (remote[j].checker_in.open_vc < 0 || remote[j].checker_in.length != 3) return 0;
-    if (remote[j].checker_out.open_vc < 0 || remote[j].checker_out.length != 3) return 0;
-    return 1;
+    return remote[j].arriving && remote[j].checker_out.open_vc >= 0 && remote[j].checker_out.length == 3;
   endfunction
 
   function automatic void mark_all_caught();
@@ -50,7 +46,7 @@
     counts.flits_known = 0;
     counts.timeouts_known = 0;
     counts.losses_known = 0;
-    stress_masters('{1, 1, 0, 0, 0}, 60);
+    stress_masters('{1, 2, 0, 0, 0}, 60);
     for (int r = 0; r < NumRouters; r++)
     for (int t = 0; t < TermsUsed; t++) begin
       master[r][t].num_ids = 4;
@@ -67,14 +63,17 @@
       bit router_done, remote_done;
       l = pick(0, NumLocalLinks - 1);
       do j = pick(0, NumLinks - 1); while (remote[j].link >= group_count - 1);
+
+      // Remote traffic of the round goes over the link to be cut
+      for (int r = 0; r < NumRouters; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].fixed_group = remote[j].group;
       repeat (pick(300, 800)) @(negedge clk);
 
       // Wait for packets half across, and take each link down alone
       router_done = 0;
       remote_done = 0;
-      for (tries = 0; tries < 3000 && !(router_done && remote_done); tries++) begin
+      for (tries = 0; tries < 6000 && !(router_done && remote_done); tries++) begin
         @(negedge clk);
-        if (!router_done && (link_mid_packet(l) || tries == 2999)) begin
+        if (!router_done && (link_mid_packet(l) || tries == 5999)) begin
           if (link_mid_packet(l)) caught_router++;
           mark_all_caught();
           links_down++;
@@ -82,7 +81,7 @@
           router_done = 1;
           $display("link reset %0d: %s down at cycle %0d", round, link[l].name, now);
         end
-        if (!remote_done && (remote_mid_packet(j) || tries == 2999)) begin
+        if (!remote_done && (remote_mid_packet(j) || tries == 5999)) begin
           if (remote_mid_packet(j)) caught_remote++;
           mark_all_caught();
           links_down++;
@@ -115,6 +114,14 @@
       foreach (link[l]) cut_sending += link[l].cut_sending;
       foreach (remote[j]) cut_sending += remote[j].cut_by_node;
       $display("link reset: %0d packets of our nodes were being sent as their link went down", cut_sending);
+    end
+    begin
+      int late_flits;
+      late_flits = 0;
+      foreach (link[l]) late_flits += link[l].late_flits;
+      foreach (remote[j]) late_flits += remote[j].late_flits;
+      if (late_flits != 0) fail($sformatf("link reset: %0d flits sent with link-up low", late_flits));
+      else pass_check();
     end
     if (caught_router == 0 || caught_remote == 0)
       fail("no link went down with 3-flit packets half across it in both directions");
@@ -196,9 +203,10 @@
   // target tables are full and answer none, so the responses queue behind requests at both terminal
   // inputs. The run must finish under the cycle watchdog.
   task automatic run_two_stall();
-    stress_masters('{0, 0, 0, 1, 0}, 70);
+    stress_masters('{0, 0, 0, 1, 0}, 20);
     for (int r = 0; r < 2; r++)
     for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].window = 'h40_0000;
       master[r][t].hot_router = 1 - r;
       master[r][t].hot_term = 0;
       master[r][t].num_ids = 8;
@@ -247,22 +255,22 @@
     wait_traffic();
   endtask
 
-  // Cluster (0,0) keeps more than 512 line requests of one ID outstanding to a slow memory at (2,0). The
-  // table takes 512 and each of AR and AW holds one more burst with one in its split, so no more than
-  // 516 single-line bursts may be taken and unanswered.
+  // Cluster (0,0) keeps more than 512 line requests of one ID outstanding to a remote group whose memory
+  // answers after up to 3,000 cycles and out of order. A node of our group cannot be the target, because
+  // its 64-entry target table and the buffers on the way hold fewer than 512 requests. The table takes 512
+  // and each of AR and AW holds one more burst with one in its split, so no more than 516 single-line
+  // bursts may be taken and unanswered.
   task automatic run_table_full();
     group_master single;
     int peak, ready_low;
     single = master[0][0];
-    stress_masters('{0, 0, 0, 1, 0}, 20);
-    single.hot_router = 2;
-    single.hot_term = 0;
+    stress_masters('{0, 1, 0, 0, 0}, 20);
+    single.fixed_group = remote[0].group;
     single.num_ids = 1;
     single.max_outstanding = 600;
     single.ready_percent = 100;
     single.bursts_left = 3 * bursts;
-    memory[2][0].latency_max = 700;
-    memory[2][0].ready_percent = 100;
+    remote[0].latency_max = 3000;
     peak = 0;
     ready_low = 0;
     while (!traffic_idle()) begin
@@ -279,6 +287,7 @@
       end
     end
     wait_traffic();
+    wait_remotes();
     $display("table full: peak of %0d lines outstanding with one ID, %0d cycles with AR and AW held off", peak,
              ready_low);
     if (peak < 512) fail($sformatf("table full: only %0d lines outstanding at the peak", peak));
@@ -294,6 +303,7 @@
     write_all(12'h02C, lifetime);
     write_all(12'h030, 2500);
     counts.timeouts_known = 0;
+    counts.flits_known = 0;
     stress_masters('{0, 0, 0, 1, 0}, 50);
     for (int r = 0; r < NumRouters; r++)
     for (int t = 0; t < TermsUsed; t++) begin

@@ -12,9 +12,9 @@ module tb;
   localparam int QuietGates = 4 * 32 + 1 + 256 + 8 * 5;
   localparam int QuietSrams = 2 * 32 + 2 * 8;
 
-  // Load probes of the registers outside every gate: cj_dfr 1, eight endpoints 2 each, 140 event counters 2
+  // Load probes of the registers outside every gate: cj_dfr 1, eight endpoints 2 each, 148 event counters 2
   // each, loopback 2, cj_regs 8, cj_regs_counters 1 and 4 for each of the 32 ports, cj_ugal 4
-  localparam int QuietLoads = 1 + 8 * 2 + 140 * 2 + 2 + 8 + 1 + 32 * 4 + 4;
+  localparam int QuietLoads = 1 + 8 * 2 + 148 * 2 + 2 + 8 + 1 + 32 * 4 + 4;
 
   // Defined from time zero, so that no clock or reset edge reaches the nodes before the first reset
   logic clk = 1'b0;
@@ -632,6 +632,13 @@ module tb;
     for (int r = 0; r < NumRouters; r++) read_expect(r, 12'h004, 32'h0000FF03, "STATUS");
     check_counters();
     check_interrupts();
+
+    // A request lost as a link went down never arrives, and its line timed out
+    for (int i = 0; i < remote_expect.waiting.size(); i++)
+    if (remote_expect.waiting[i].observed_resp == int'(RespSlverr) && remote_expect.waiting[i].burst.epoch == 1) begin
+      remote_expect.waiting.delete(i);
+      i--;
+    end
     if (remote_expect.waiting.size() != 0)
       fail($sformatf("%0d request lines for remote groups never arrived (first line %h)",
                      remote_expect.waiting.size(), remote_expect.waiting[0].line));
