@@ -24,6 +24,7 @@ module tb;
   logic [NumPorts-1:0] wake_event;
   logic [NumPorts-1:0] conflict_event;
   logic [NumPorts-1:0] drop_event;
+  logic [NumPorts-1:0] discard_event;
   logic [NumPorts-1:0][Cfg.num_vcs-1:0][CountWidth-1:0] credit_used;
 
   cj_router #(
@@ -47,6 +48,7 @@ module tb;
       .wake_event_o    (wake_event),
       .conflict_event_o(conflict_event),
       .drop_event_o    (drop_event),
+      .discard_event_o (discard_event),
       .credit_used_o   (credit_used)
   );
 
@@ -301,6 +303,7 @@ module tb;
         if (sleep_event[o]) sleeps_seen++;
         if (wake_event[o]) wakes_seen++;
         if (drop_event[o]) drops_seen++;
+        if (discard_event[o]) drops_seen++;
       end
       for (int o = 0; o < NumPorts; o++) begin
         tx_credit[o] = '0;
@@ -495,6 +498,11 @@ module tb;
         @(negedge clk);
       end
       rx_flit[4] = '0;
+      repeat (20) @(negedge clk);
+      if (drops_seen != 2) begin
+        $error("%0d drops after the packet cut on output 3, expected 2", drops_seen);
+        errors++;
+      end
 
       late = make_packet(5, 2, 1, 3, node(0, 1, 1), 1);
       credits_owed[5] += 3;
@@ -504,7 +512,7 @@ module tb;
       @(negedge clk);
       rx_flit[5] = '0;
 
-      // The head must win switch allocation (cycle 5) before the link comes back
+      // The head reaches its input while output 2 is down, and its body after the link is back
       repeat (4) @(negedge clk);
       link_up[2] = 1'b1;
       for (int f = 1; f < 3; f++) begin
@@ -527,9 +535,8 @@ module tb;
       repeat (30) @(negedge clk);
       check_quiet("after restart");
 
-      // The rest of the cut packet and the late head count once each
       if (drops_seen != 3) begin
-        $error("%0d drops after the restarts, expected 3", drops_seen);
+        $error("%0d drops after the late head for output 2, expected 3", drops_seen);
         errors++;
       end
     end
