@@ -97,11 +97,16 @@
 
     wait_traffic();
     wait_remotes();
+
+    // A packet that one of our outputs was sending as its link fell counts in that router's ROUTE_DROPS,
+    // and again where its first part ends (filler flits, a head lost on the lanes or a remote group), so it
+    // is taken off the packets lost outside the nodes
     counts.lost_outside = 0;
     poisoned = 0;
-    foreach (link[l]) counts.lost_outside += link[l].lost_heads;
+    foreach (link[l]) counts.lost_outside += link[l].lost_heads - link[l].cut_sending;
     foreach (remote[j]) begin
-      counts.lost_outside += remote[j].lost_packets + remote[j].lost_heads + remote[j].poisoned_packets;
+      counts.lost_outside += remote[j].lost_packets + remote[j].lost_heads + remote[j].poisoned_packets -
+          remote[j].cut_by_node;
       poisoned += remote[j].poisoned_packets;
     end
     read_sum(12'h514, 32, 8, cut_total);
