@@ -77,12 +77,14 @@ module cj_output_port #(
     end
   end
 
+  // A flit loaded in the last cycle before link-up falls is not sent, because nothing may leave
+  // while the link is down
   always_comb begin
     tx_flit_o       = tx_flit_q;
-    tx_flit_o.valid = tx_valid_q;
+    tx_flit_o.valid = tx_valid_q && link_up_i;
   end
 
-  assign flit_event_o = tx_valid_q;
+  assign flit_event_o = tx_flit_o.valid;
 
   // Idle timer
   assign busy         = busy_i || flit_i.valid || tx_valid_q;
