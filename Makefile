@@ -17,7 +17,7 @@ export CCACHE_NOHASHDIR := 1
 
 # The check scripts run their work as sub-makes. Under make -j they share its job
 # slots, so make -j8 lint test elab mutants keeps eight jobs busy in all four.
-.PHONY: all lint test test-product elab synth model mutants formal clean
+.PHONY: all lint test test-product elab synth model mutants formal coverage clean
 
 all: lint test elab
 
@@ -56,6 +56,14 @@ endif
 
 formal:
 	@formal/run.sh $(BUILD)/formal
+
+# Every test build carries line, branch and cover-point coverage. Asked for together
+# with test, the merge waits for its runs. Alone, it reads the runs of the last make test.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+coverage: test
+endif
+coverage:
+	@python3 scripts/coverage.py $(BUILD)/tests $(BUILD)/coverage $(TESTS)
 
 # Asked for together with elab, the check waits for it and reads its cj_dfr netlist
 .PHONY: gatecheck

@@ -538,34 +538,111 @@ R5     age missing the wake wait             a head waits in a column buffer for
                                              on the link must include the wait
 =====  ====================================  ==================================================================  ===============
 
+Coverage
+--------
+
+Every test build is compiled with Verilator line and branch coverage and with the cover points below
+(``--coverage-line --coverage-user``, no toggle coverage), so each run of ``make test`` writes a coverage
+data file next to its log. ``make coverage`` merges the files of the passing runs with
+``verilator_coverage`` and counts the points that fall in the RTL under ``rtl/``. Points on the same
+source line and column are summed over instances, so a module built many times counts once. A line
+counts as run when a statement block or branch arm that holds it was entered, and every if, else, case
+item and ternary arm is a branch. For example, a one-line ``if (a) x <= 1;`` that was only ever entered
+with ``a`` false counts its line as run but leaves one of its two branches not taken.
+
+The target fails when lines or branches are below 90%, when a passing run left no data file, when a line
+of the merged data cannot be parsed, when a cover point was never hit and is not excluded, and when RTL
+with procedural code was built by no merged run. Failed runs are left out of the merge and listed. The
+report (``coverage/report.txt`` in the build folder) gives each file's counts, its lines not run and its
+branches not taken, and ``verilator_coverage`` writes annotated sources beside it.
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one a line with its reason, and the report lists
+them with the number of points each one removed. The ``ifndef SYNTHESIS`` blocks of the RTL
+(assertions and their shadow models) are excluded as a whole. An exclusion that matches nothing fails the
+target, so a stale one cannot hide the lines that move into its place.
+
 Cover points
 ------------
 
-Each cover point must be hit by at least one test run.
+The cover points are cover properties in ``dv/common/cj_cover.sv``, bound into the units they watch. scripts/run_tests.sh adds the file to every build, so every test contributes to them, and a bind whose unit is not in a test's file list is dropped. Most watch unit ports or the router and endpoint pins, and the few that need an internal net get it only through the bind statements at the end of the file. ``make coverage`` prints each with its hits summed over instances and runs. Every cover point must be hit by at least one passing run, or be excluded with a reason.
 
-=================  ========================================================================================
-Area               Cover point
-=================  ========================================================================================
-bellow             write held in the bellow, bellow held for two cycles, avoid asserted, read forwarded from
-                   the bellow, same-bank conflict in 16 consecutive cycles
-input port         pool full, each class at its cap, poisoned tail with and without buffered flits, packet
-                   dropped for a disabled port, link-up falling with a flit on the pins
-allocators         speculative grant made final, speculative grant cancelled, second-flit offer cancelled,
-                   grant refused for avoid, four inputs of one row bidding for one output
-crossbar           one output granted by all eight rows in one cycle, column buffer full
-credits            last credit spent in the cycle sleep request rises, several VCs drawing in one cycle,
-                   credit returned while asleep
-power              sleep cancelled before acknowledge, head arriving in each phase of the handshake, idle time 0
-routing            every route step, each drop cause, progressive re-route at a router whose global port is
-                   asleep, Valiant with N = 3
-tracking table     table full with one ID, response head in the sweep's cycle, each late-response cause,
-                   same-line write hold, generation wrap
-reorder            multi-line bursts of several IDs completing out of order, R backpressure with B ready
-target             lifetime drop, target table full, memory SLVERR and DECERR, out-of-order memory answers,
-                   read data of different IDs interleaved
-AXI                INCR, WRAP and FIXED, narrow and unaligned bursts, WRAP touching one line twice, exclusive
-                   access, each DECERR cause
-registers          each PSLVERR cause, ``INT_STATUS`` clear meeting an event, access in the first cycle after reset,
-                   configuration unchanged until the cycle after PREADY, sleep acknowledge rising in the cycle
-                   the request falls, cancelled sleep
-=================  ========================================================================================
+=====================================  ===================================================================================
+Cover point                            Hit when
+=====================================  ===================================================================================
+``bellow_write_held``                  a write waits in the bellow for its bank
+``bellow_held_two_cycles``             a bellow entry stays for a second cycle
+``bellow_avoid``                       avoid is asserted
+``bellow_read_forwarded``              a read is served from the bellow
+``bellow_conflict_16_cycles``          same-bank conflicts in 16 consecutive cycles
+``input_pool_full``                    the shared pool of an input buffer has no room for a 3-flit packet
+``input_request_class_at_cap``         the request class holds its cap of the pool, less than one packet
+``input_response_class_at_cap``        the same for the response class
+``input_cut_with_buffered_flits``      link-up falls in a received packet whose flits are still buffered
+``input_cut_without_buffered_flits``   link-up falls in a received packet whose flits have all left
+``input_link_fall_with_flit``          link-up falls with a flit on the receive pins
+``alloc_spec_grant_final``             a speculative head grant stands because VC allocation granted it
+``alloc_spec_grant_cancelled``         a speculative pick is refused because VC allocation did not grant it
+``alloc_next_head_during_tail``        the next head of a VC is allocated while its predecessor's tail is still being sent
+``alloc_grant_refused_for_avoid``      an eligible head is held back by avoid
+``alloc_row_four_bidders``             the four inputs of one row request one output
+``xbar_output_granted_by_every_row``   one output granted by every row in one cycle
+``xbar_column_full``                   a column buffer without room for a 3-flit packet
+``xbar_gap_in_packet``                 an idle cycle between the flits of a packet on an output link
+``credit_last_spent_at_sleep``         sleep request rises while a VC with flits outstanding cannot take a packet
+``credit_draw_meets_return``           a head draws credits on a VC in the cycle a credit for that VC returns
+``credit_returned_while_asleep``       a credit returns while the output sleeps
+``credit_filler_after_link_fall``      a filler flit leaves the router after a link-up fall
+``power_sleep_cancelled``              sleep request falls before acknowledge
+``power_head_while_awake``             a head arrives for an output with request and acknowledge low
+``power_head_while_sleep_requested``   the same with request high and acknowledge low
+``power_head_while_asleep``            the same with both high
+``power_head_while_waking``            the same with request low and acknowledge high
+``power_idle_time_zero``               flits leave with ``IDLE_TIME`` 0
+``route_step_terminal``                route computation gives a terminal port of the next router
+``route_step_loopback``                the same for the loopback port
+``route_step_local_to_destination``    a local port to the destination router
+``route_step_global_port``             the global port of the link owner
+``route_step_local_to_owner``          a local port to the link owner
+``route_step_intermediate_reached``    a Valiant packet reaches its intermediate group
+``route_drop_invalid_destination``     a head with an invalid destination is dropped
+``route_drop_disabled_port``           a head arrives for a disabled port
+``route_drop_link_down``               a head arrives for an output whose link is down
+``route_progressive_global_asleep``    a progressive head is re-evaluated at a router whose global port is asleep
+``route_valiant_three_groups``         a nonminimal head with three groups
+``track_full_one_id``                  the tracking table is full with a single ID
+``track_head_in_sweep_cycle``          a response head is accepted in the cycle the sweep visits its entry
+``track_late_stale_incarnation``       a late response with an old incarnation
+``track_late_generation_mismatch``     a late response with a wrong generation
+``track_late_not_waiting``             a late response for an entry that is not waiting
+``track_same_line_write_hold``         a write line request held by the filter
+``track_generation_wrap``              an entry is allocated with generation 0 after its last generation
+``reorder_multi_line_out_of_order``    a read burst of several lines completes before an older burst of another ID
+``reorder_r_stalled_b_ready``          R is held by backpressure while B is taken
+``target_lifetime_drop``               the target side drops a request for age
+``target_table_full``                  a request waits for a full target table
+``target_memory_slverr``               the memory answers SLVERR
+``target_memory_decerr``               the memory answers DECERR
+``target_memory_out_of_order``         the memory answers an ID while an older request of another ID is open
+``target_read_data_interleaved``       read data of another ID arrives inside a burst
+``axi_incr``                           an INCR burst
+``axi_wrap``                           a WRAP burst
+``axi_fixed``                          a FIXED burst
+``axi_narrow``                         a burst of beats narrower than the bus
+``axi_unaligned``                      a burst whose address is not aligned to its beat size
+``axi_wrap_line_twice``                a WRAP burst that touches its first line twice
+``axi_exclusive``                      an exclusive access
+``axi_decerr_invalid_terminal``        an address naming terminal 8 to 14
+``axi_decerr_remote_loopback``         an address naming another router's terminal 15
+``axi_decerr_group_beyond_count``      an address naming a group beyond the group count
+``axi_decerr_router_beyond_count``     an address naming a router beyond the router count
+``regs_pslverr_unmapped``              an access to an unmapped address
+``regs_pslverr_read_only``             a write to a read-only register
+``regs_pslverr_enabled``               a routing write while ``CTRL.ENABLE`` is 1
+``regs_pslverr_not_drained``           a routing write while not drained
+``regs_pslverr_invalid_value``         a write of a value out of range
+``regs_int_status_clear_meets_event``  an ``INT_STATUS`` clear in the cycle an event sets the same bit
+``regs_access_first_cycle``            PSEL in the first cycle after reset
+``regs_config_after_pready``           a configuration write changes the configuration in the cycle after PREADY
+``regs_ack_rise_as_request_falls``     sleep acknowledge rises in the cycle the request falls
+``regs_cancelled_sleep``               a cancelled sleep at the sleep counters
+=====================================  ===================================================================================

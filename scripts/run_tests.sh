@@ -25,13 +25,16 @@ build_config() {
 # The slow half gets a define of its own so that its precompiled header has a different cache key
 # from the fast one. With equal keys the two compiles race, the cache keeps one header for both,
 # and the next build of the configuration then misses on every file of the other half.
+# Every build carries line and branch coverage and the cover points of dv/common/cj_cover.sv,
+# so the runs of make test are also the runs that make coverage merges.
 verilate_and_compile() {
   local dir=$1 list=$2 makeflags
   makeflags=$(sed -n 's/^-MAKEFLAGS[[:space:]]\+//p' "$list")
   verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O2 --top-module tb \
       --output-split 4000 --output-split-cfuncs 4000 --output-groups 0 \
-      -f "$list" --Mdir "$dir/obj" -o sim \
+      --coverage-line --coverage-user --no-coverage-toggle \
+      dv/common/cj_cover.vlt -f "$list" dv/common/cj_cover.sv --Mdir "$dir/obj" -o sim \
     && make -C "$dir/obj" -f Vtb.mk OBJCACHE="$(command -v ccache || true)" \
       OPT_FAST="${CXX_OPT:--O0}" OPT_SLOW="${CXX_OPT:--O0} -DCJ_SLOW_HALF" $makeflags
 }
@@ -67,7 +70,8 @@ run_test() {
   # shellcheck disable=SC2086
   {
     time {
-      timeout 1200 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) $line > "$log" 2>&1 &
+      timeout 1200 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) \
+        +verilator+coverage+file+"$work/coverage$index.dat" $line > "$log" 2>&1 &
       echo $! > "$work/pid$index"
       wait $!
     }
@@ -131,7 +135,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 mutants=${MUTANTS:-}
 unset MUTANTS
-rm -f "$out"/*/result* "$out"/*/time* "$out/summary.txt"
+rm -f "$out"/*/result* "$out"/*/time* "$out"/*/coverage*.dat "$out/summary.txt"
 
 # Tests with equal test.f files share one build, named after the list's hash
 declare -A config_of cost_of
