@@ -595,6 +595,24 @@ them with the number of points each one removed. The ``ifndef SYNTHESIS`` blocks
 (assertions and their shadow models) are excluded as a whole. An exclusion that matches nothing fails the
 target, so a stale one cannot hide the lines that move into its place.
 
+Lines and branches are counted in the RTL only. ``dv/common/cj_cover.vlt`` turns line coverage off for the
+testbench files (their cover points still count), which takes most of the cost out of the build. The cost was measured on
+router_level and endpoint_level, with the two variants of each build or run side by side on this machine
+under the same load, one compile job each and no compiler cache:
+
+==============================================  ==================  ==================
+Item                                            Without coverage    With coverage
+==============================================  ==================  ==================
+router_level build, RTL and testbench counted   243 s CPU           325 s CPU
+router_level build, RTL only                    243 s CPU           267 s CPU
+router_level C++ source                         32.2 MB             40.7 MB
+router_level run, ``+scenario=stall``           31.0 s              40.7 s
+endpoint_level run, ``+scenario=storm``         29.3 s              38.6 s
+==============================================  ==================  ==================
+
+Building router_level with ``-fno-inline`` as well took 370 s of CPU, so module inlining stays on there.
+The group_level build with coverage has not been timed yet.
+
 Cover points
 ------------
 

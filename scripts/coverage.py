@@ -74,8 +74,11 @@ def parse(path, problems):
             for item in match.group(1).split("\x01")[1:]:
                 key, _, value = item.partition("\x02")
                 fields[key] = value
+            path = fields.get("f", "")
+            if os.path.isabs(path):
+                path = os.path.relpath(path)
             try:
-                point = Point(fields["f"], int(fields["l"]), int(fields["n"]), fields["t"],
+                point = Point(path, int(fields["l"]), int(fields["n"]), fields["t"],
                               fields.get("o", ""))
             except (KeyError, ValueError):
                 problems.append(f"unparsed line {number} of {path}: {text[:80]}")
@@ -115,7 +118,8 @@ def check_regions(path):
 
 
 def read_exclusions(problems):
-    """Exclusions as (kind, target, reason). Kinds: checks, lines FILE:FIRST-LAST, cover NAME."""
+    """Exclusions as (kind, target, reason). Kinds: checks, lines FILE:FIRST-LAST, branch FILE:LINE:ARM,
+    cover NAME."""
     rules = []
     if not os.path.isfile(EXCLUSIONS):
         return rules
@@ -126,7 +130,7 @@ def read_exclusions(problems):
             parts = text.split(None, 2) if not text.startswith("checks") else text.split(None, 1)
             if parts[0] == "checks" and len(parts) == 2:
                 rules.append(("checks", "", parts[1].strip()))
-            elif parts[0] in ("lines", "cover") and len(parts) == 3 and parts[2].strip():
+            elif parts[0] in ("lines", "branch", "cover") and len(parts) == 3 and parts[2].strip():
                 rules.append((parts[0], parts[1], parts[2].strip()))
             else:
                 problems.append(f"{EXCLUSIONS}:{number}: needs a kind, a target and a reason")
@@ -177,12 +181,15 @@ def main():
 
     # Exclusions
     rules = read_exclusions(problems)
-    excluded = collections.defaultdict(set)
+    excluded = []
+    arms = set()
     used = collections.Counter()
     for kind, target, _ in rules:
         if kind == "lines":
             path, _, lines = target.partition(":")
-            excluded[path] |= span_lines(lines)
+            excluded.append((target, path, span_lines(lines)))
+        elif kind == "branch":
+            arms.add(target)
     checks = any(kind == "checks" for kind, _, _ in rules)
     regions = {}
 
@@ -193,8 +200,13 @@ def main():
             if point.line in regions[point.file]:
                 used["checks"] += 1
                 return True
-        if point.line in excluded.get(point.file, ()):
-            used[point.file] += 1
+        for target, path, lines in excluded:
+            if point.file == path and point.line in lines:
+                used[target] += 1
+                return True
+        arm = f"{point.file}:{point.line}:{point.comment}"
+        if point.kind == "branch" and arm in arms:
+            used[arm] += 1
             return True
         return False
 
@@ -214,8 +226,11 @@ def main():
             else:
                 entry[2].append(f"{point.line}:{point.comment}")
 
+    def used_key(kind, target):
+        return "checks" if kind == "checks" else target
+
     for kind, target, _ in rules:
-        key = "checks" if kind == "checks" else target.partition(":")[0]
+        key = used_key(kind, target)
         if kind != "cover" and used[key] == 0:
             problems.append(f"exclusion {kind} {target} matches no point")
 
@@ -281,7 +296,7 @@ def main():
     lines_out.append("")
     lines_out.append("exclusions")
     for kind, target, reason in rules:
-        key = "checks" if kind == "checks" else target.partition(":")[0]
+        key = used_key(kind, target)
         amount = f"{used[key]} points" if kind != "cover" else f"{hits[target]} hits"
         lines_out.append(f"  {kind} {target or '`ifndef SYNTHESIS'} ({amount}): {reason}")
     lines_out.append("")
