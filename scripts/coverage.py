@@ -12,6 +12,7 @@ LINE_LIMIT = 90.0
 BRANCH_LIMIT = 90.0
 COVER_FILE = "dv/common/cj_cover.sv"
 EXCLUSIONS = "dv/coverage_exclusions.txt"
+KINDS = ("lines", "branch", "file", "cover", "test")
 
 # Ternary arms are branches without lines of their own
 EXPRESSION_ARMS = {"cond_then", "cond_else"}
@@ -32,10 +33,12 @@ def run_lines(name):
     return None
 
 
-def collect(tests_dir, names, problems):
+def collect(tests_dir, names, uninstrumented, problems):
     """Data files of the passing runs, and the runs left out."""
     files, left_out = [], []
     for name in names:
+        if name in uninstrumented:
+            continue
         lines = run_lines(name)
         if lines is None:
             problems.append(f"no test folder for {name}")
@@ -119,7 +122,7 @@ def check_regions(path):
 
 def read_exclusions(problems):
     """Exclusions as (kind, target, reason). Kinds: checks, lines FILE:FIRST-LAST, branch FILE:LINE:ARM,
-    cover NAME."""
+    file FILE, cover NAME, test NAME."""
     rules = []
     if not os.path.isfile(EXCLUSIONS):
         return rules
@@ -130,7 +133,7 @@ def read_exclusions(problems):
             parts = text.split(None, 2) if not text.startswith("checks") else text.split(None, 1)
             if parts[0] == "checks" and len(parts) == 2:
                 rules.append(("checks", "", parts[1].strip()))
-            elif parts[0] in ("lines", "branch", "cover") and len(parts) == 3 and parts[2].strip():
+            elif parts[0] in KINDS and len(parts) == 3 and parts[2].strip():
                 rules.append((parts[0], parts[1], parts[2].strip()))
             else:
                 problems.append(f"{EXCLUSIONS}:{number}: needs a kind, a target and a reason")
@@ -163,7 +166,9 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     problems = []
 
-    files, left_out = collect(args.tests_dir, args.tests, problems)
+    rules = read_exclusions(problems)
+    uninstrumented = {target for kind, target, _ in rules if kind == "test"}
+    files, left_out = collect(args.tests_dir, args.tests, uninstrumented, problems)
     merged = os.path.join(args.out, "merged.dat")
     if os.path.exists(merged):
         os.remove(merged)
@@ -180,7 +185,6 @@ def main():
                     "--annotate-min", "1", merged], check=False, stdout=subprocess.DEVNULL)
 
     # Exclusions
-    rules = read_exclusions(problems)
     excluded = []
     arms = set()
     used = collections.Counter()
@@ -190,6 +194,8 @@ def main():
             excluded.append((target, path, span_lines(lines)))
         elif kind == "branch":
             arms.add(target)
+        elif kind == "file":
+            excluded.append((target, target, None))
     checks = any(kind == "checks" for kind, _, _ in rules)
     regions = {}
 
@@ -201,7 +207,7 @@ def main():
                 used["checks"] += 1
                 return True
         for target, path, lines in excluded:
-            if point.file == path and point.line in lines:
+            if point.file == path and (lines is None or point.line in lines):
                 used[target] += 1
                 return True
         arm = f"{point.file}:{point.line}:{point.comment}"
@@ -231,14 +237,15 @@ def main():
 
     for kind, target, _ in rules:
         key = used_key(kind, target)
-        if kind != "cover" and used[key] == 0:
+        if kind in ("checks", "lines", "branch") and used[key] == 0:
             problems.append(f"exclusion {kind} {target} matches no point")
 
     # RTL with procedural code that no merged run built
+    used_files = {target for kind, target, _ in rules if kind == "file"}
     for root, _, entries in os.walk("rtl"):
         for entry in sorted(entries):
             path = os.path.join(root, entry)
-            if entry.endswith(".sv") and path not in line_hits:
+            if entry.endswith(".sv") and path not in line_hits and path not in used_files:
                 with open(path) as handle:
                     if re.search(r"^\s*always", handle.read(), re.M):
                         problems.append(f"no coverage data for {path}")
@@ -297,7 +304,7 @@ def main():
     lines_out.append("exclusions")
     for kind, target, reason in rules:
         key = used_key(kind, target)
-        amount = f"{used[key]} points" if kind != "cover" else f"{hits[target]} hits"
+        amount = {"cover": f"{hits[target]} hits", "test": "not built with coverage"}.get(kind, f"{used[key]} points")
         lines_out.append(f"  {kind} {target or '`ifndef SYNTHESIS'} ({amount}): {reason}")
     lines_out.append("")
     lines_out.append("cover points (hits over all instances and runs)")

@@ -28,15 +28,25 @@ build_config() {
 # Every build carries line and branch coverage and the cover points of dv/common/cj_cover.sv,
 # so the runs of make test are also the runs that make coverage merges.
 verilate_and_compile() {
-  local dir=$1 list=$2 makeflags
+  local dir=$1 list=$2 makeflags coverage="--coverage-line --coverage-user --no-coverage-toggle"
+  local cover="dv/common/cj_cover.vlt dv/common/cj_cover.sv"
   makeflags=$(sed -n 's/^-MAKEFLAGS[[:space:]]\+//p' "$list")
+  if uncovered "$(basename "$(dirname "$list")")"; then
+    coverage=""
+    cover=""
+  fi
+  # shellcheck disable=SC2086
   verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -O2 --top-module tb \
-      --output-split 4000 --output-split-cfuncs 4000 --output-groups 0 \
-      --coverage-line --coverage-user --no-coverage-toggle \
-      dv/common/cj_cover.vlt -f "$list" dv/common/cj_cover.sv --Mdir "$dir/obj" -o sim \
+      --output-split 4000 --output-split-cfuncs 4000 --output-groups 0 $coverage \
+      -f "$list" $cover --Mdir "$dir/obj" -o sim \
     && make -C "$dir/obj" -f Vtb.mk OBJCACHE="$(command -v ccache || true)" \
       OPT_FAST="${CXX_OPT:--O0}" OPT_SLOW="${CXX_OPT:--O0} -DCJ_SLOW_HALF" $makeflags
+}
+
+# True for a test that dv/coverage_exclusions.txt builds without coverage
+uncovered() {
+  grep -Eq "^test[[:space:]]+$1[[:space:]]" dv/coverage_exclusions.txt 2> /dev/null
 }
 
 # One line of run.args against its configuration's binary
