@@ -582,7 +582,8 @@ data file next to its log. ``make coverage`` merges the files of the passing run
 source line and column are summed over instances, so a module built many times counts once. A line
 counts as run when a statement block or branch arm that holds it was entered, and every if, else, case
 item and ternary arm is a branch. For example, a one-line ``if (a) x <= 1;`` that was only ever entered
-with ``a`` false counts its line as run but leaves one of its two branches not taken.
+with ``a`` false counts its line as run but leaves one of its two branches not taken. Verilator keeps no
+point for a continuous assignment other than the arms of a ternary in it, so such lines count neither way.
 
 The target fails when lines or branches are below 90%, when a passing run left no data file, when a line
 of the merged data cannot be parsed, when a cover point was never hit and is not excluded, and when RTL
@@ -596,9 +597,9 @@ them with the number of points each one removed. The ``ifndef SYNTHESIS`` blocks
 target, so a stale one cannot hide the lines that move into its place.
 
 Lines and branches are counted in the RTL only. ``dv/common/cj_cover.vlt`` turns line coverage off for the
-testbench files (their cover points still count), which takes most of the cost out of the build. The cost was measured on
-router_level and endpoint_level, with the two variants of each build or run side by side on this machine
-under the same load, one compile job each and no compiler cache:
+testbench files (their cover points still count), which takes most of the cost out of the build. The cost
+was measured on the wormhole router and on the endpoint, with the two variants of each build or run side by
+side on this machine under the same load, one compile job each and no compiler cache:
 
 ==============================================  ==================  ==================
 Item                                            Without coverage    With coverage
@@ -611,7 +612,15 @@ endpoint_level run, ``+scenario=storm``         29.3 s              38.6 s
 ==============================================  ==================  ==================
 
 Building router_level with ``-fno-inline`` as well took 370 s of CPU, so module inlining stays on there.
-The group_level build with coverage has not been timed yet.
+
+group_level is built without coverage. With coverage its hierarchical build is only a little slower (two
+compile jobs and no compiler cache: 1,867 s of CPU and 1,063 s wall, against 1,738 s and 1,000 s, with
+437.6 MB of C++ for the node against 345.6 MB). But every run of that build ends in a segmentation fault
+inside Verilator's coverage writer (``VerilatedCovImp::write``) after the test itself has finished, which
+would fail every group run. The test is listed in ``dv/coverage_exclusions.txt``, so scripts/run_tests.sh leaves the
+coverage options and the cover points out of its build and ``make coverage`` expects no data from it.
+cj_dfr, which only group_level builds, is excluded for the same reason, and so are the cover points that
+only the group scenarios reach.
 
 Cover points
 ------------
