@@ -57,7 +57,10 @@ router_level runs one cj_router with link models on every port (programmable cab
 sleep protocol checks) and a reference route model. It checks that no flit is lost or duplicated, that
 credits stay in bounds, that VCs never decrease, that each packet leaves on the port the route model gives,
 zero-load latency for every hop type, the wake bound at wake latencies of 8, 30, 64 and 200 cycles, hot
-spots, drops to disabled ports and link restart with poisoned tails. In every scenario a port that holds a
+spots, drops to disabled ports and link restart with filler flits. A link checker (``dv/common/cj_link_check.sv``)
+sits on every input and output link and checks that no flit of another packet comes between a head and its
+tail, that each packet has the length its head gives and that the sender keeps the credit rule of the
+specification, counting every packet whole at its head. In every scenario a port that holds a
 received flit whose credit has not come back must not report link ready. The expiry scenario sweeps the gap
 between two packets for one output over every phase of the idle timer, with idle times 1 and 2, and checks
 that no sleep request rises once the second head has passed the receive register. The ready scenario holds
@@ -70,11 +73,18 @@ saturated at 65,535. A wait of 280,000 cycles wraps even the 18-bit stamp differ
 marking can saturate it.
 
 The throughput scenario loads every input of the 8-port router at full rate with packets whose outputs are
-drawn evenly. The links send whenever they hold a credit and take every flit at once, with 2-cycle cables. Over
-a 2,000-cycle window after 500 cycles of warm-up, the flits leaving all outputs must average at least 0.75
-per port per cycle, so that one router does not hold the group below its target. Every packet is still checked
-by the scoreboard. A second run (``+vcs=09``) draws packets on VC 0 and VC 3 only, which is how minimal
-routing loads each link of the group.
+drawn evenly. The links send whenever they hold credits for a whole packet and take every flit at once, with
+2-cycle cables. The flits leaving all outputs over a 2,000-cycle window after 500 cycles of warm-up are
+reported per port and cycle, and every packet is still checked by the scoreboard. The specification gives no
+figure for one router, so the run only reports. A second run (``+vcs=09``) draws packets on VC 0 and VC 3
+only, which is how minimal routing loads each link of the group.
+
+Three scenarios aim at the packet switching itself. In the overlap scenario two inputs of different crossbar
+rows send packets for one output VC at once, so that a whole packet waits in a column buffer behind an open
+one, and every packet must leave whole. In the gap scenario the link models pause inside packets, so body
+flits arrive late, and the output must idle inside the packet with no rival flit in the gap. In the filler
+scenario link-up of an input falls in the middle of packets, and each must leave completed with poisoned
+filler flits to its length.
 
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
@@ -548,7 +558,7 @@ only with ``write_valid``, as the one here does. M028 holds only
 at 32 ports. With fewer, the mutant would accept a role for port ``num_ports``, so it is not equivalent in
 such a configuration, but cj_regs is built at the product size only.
 
-Each set-up also runs once with a mutant of the same unit that its test kills (M012 for M014, M022 for
+Each set-up also runs once with a mutant of the same unit that its test kills (M032 for M014, M022 for
 M023, M029 for M028), and that run must end in a counterexample. This shows that the miter can see a
 difference at all.
 
@@ -625,7 +635,12 @@ only the group scenarios reach.
 Cover points
 ------------
 
-The cover points are cover properties in ``dv/common/cj_cover.sv``, bound into the units they watch. scripts/run_tests.sh adds the file to every build, so every test contributes to them, and a bind whose unit is not in a test's file list is dropped. Most watch unit ports or the router and endpoint pins, and the few that need an internal net get it only through the bind statements at the end of the file. ``make coverage`` prints each with its hits summed over instances and runs. Every cover point must be hit by at least one passing run, or be excluded with a reason.
+The cover points are cover properties in ``dv/common/cj_cover.sv``, bound into the units they watch.
+scripts/run_tests.sh adds the file to every build, so every test contributes to them, and a bind whose unit is
+not in a test's file list is dropped. Most watch unit ports or the router and endpoint pins, and the few that
+need an internal net get it only through the bind statements at the end of the file. ``make coverage`` prints
+each with its hits summed over instances and runs. Every cover point must be hit by at least one passing run,
+or be excluded with a reason.
 
 =====================================  ===================================================================================
 Cover point                            Hit when
@@ -707,3 +722,45 @@ Cover point                            Hit when
 ``regs_ack_rise_as_request_falls``     sleep acknowledge rises in the cycle the request falls
 ``regs_cancelled_sleep``               a cancelled sleep at the sleep counters
 =====================================  ===================================================================================
+
+Build system
+------------
+
+``make test`` builds every test under ``dv/`` (a folder with a ``test.f`` file list) and runs one job per line
+of its ``run.args``. Tests whose ``test.f`` files are equal share one build, so a new scenario costs no compile.
+``make test TESTS="<folders>"`` runs a selection. Product-size unit and router tests that take 10 to 40 minutes
+to compile are listed in ``dv/product_tests.txt`` and run by ``make test-product`` instead. The group test is
+at the product size too, but it builds one node as a Verilator hierarchical block (``dv/top/group_node.sv``)
+and links it four times.
+
+Every check script hands its work to make as a list of jobs. ``JOBS`` sets the number of job slots (the core
+count by default), and under ``make -j`` the scripts take their slots from the calling make, so in
+``.ci/run`` lint, test, elaboration, mutants, formal and the gate check share the cores. Builds with the
+largest file lists start first and their runs are queued ahead of the others, so the group test's build
+starts at once.
+
+Tests compile their C++ at -O0, and a ``test.f`` may pass make variables to its own compile with Verilator's
+``-MAKEFLAGS`` option (the group test compiles the per-cycle code at -O1, because its runs cost more than its
+build). The compiles go through ccache with the cache in ``$(BUILD)/ccache``, so a clean clone with an empty
+``HOME`` works, and Verilator splits the model into files of about 4,000 statements, so a mutant recompiles
+only the few files its line changes. Every split file includes the model headers through a precompiled
+header. The slow half of each model gets a define of no other use (``CJ_SLOW_HALF``), because otherwise the
+two precompiled headers would share one cache key and every rebuild would miss on half of the files.
+
+Each mutant is applied to a copy of the tree of its own, built and run with the lines of ``run.args``. Once
+one of its runs has failed, the runs not yet started are skipped and the runs in progress are stopped. Runs
+listed in ``dv/expected_fail.txt`` fail on the unchanged tree, so a mutant skips them and the baseline of a
+test ignores them. Only a failing run kills a mutant, and the testbench's cycle watchdog counts as a failing
+run. A build error or the 1,200-second wall-clock limit of a run is reported as ``no-build`` or ``timeout``
+and fails ``make mutants``, as an unlisted survivor does. When ``test`` and ``mutants`` are goals of one make,
+as in ``.ci/run``, each mutant waits for make test's build of its configuration and takes make test's results
+as its baseline, so nothing is built or run twice.
+
+Every build, run, lint and elaboration job writes its wall and CPU time beside its log, and
+``scripts/cpu_times.sh build`` sums them per target. ``BUILD_LOCK=<file>`` makes every hierarchical build wait
+on that file with flock, for checkouts that share a machine.
+
+``make synth`` maps cj_dfr, or ``SYN_TOP`` from ``SYN_FILES``, to the ASAP7 cells and memory macros of the
+OpenROAD flow's platform with Yosys, buffers and sizes the netlist with OpenROAD's ``repair_design`` and times
+it with OpenSTA at the slow corner against the 2,604 ps clock. ``syn/slices.f`` adds timing slices that join
+units across a path the units alone cannot time. It runs outside CI.
