@@ -632,6 +632,11 @@ coverage options and the cover points out of its build and ``make coverage`` exp
 cj_dfr, which only group_level builds, is excluded for the same reason, and so are the cover points that
 only the group scenarios reach.
 
+With the cut-through RTL, the 95 runs of the other CI tests ran 2,174 of 2,174 counted lines and took 900 of
+900 counted branches, after 78 points in assertion blocks and the two unreachable branch arms listed in the
+exclusions. Every cover point was hit except ``credit_last_spent_at_sleep`` and
+``route_valiant_three_groups``, which only the group scenarios reach.
+
 Cover points
 ------------
 
