@@ -740,7 +740,7 @@ and links it four times.
 
 Every check script hands its work to make as a list of jobs. ``JOBS`` sets the number of job slots (the core
 count by default), and under ``make -j`` the scripts take their slots from the calling make, so in
-``.ci/run`` lint, test, elaboration, mutants, formal and the gate check share the cores. Builds with the
+``.ci/run`` lint, test, elaboration, coverage, mutants, formal and the gate check share the cores. Builds with the
 largest file lists start first and their runs are queued ahead of the others, so the group test's build
 starts at once.
 
