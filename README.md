@@ -114,4 +114,4 @@ testing or reading the RTL, with its reason.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants (M014, M023 and M028) survive their tests and are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs and M023 only at 16 tracking entries, and M028 holds only at 32 ports. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
-- cj_regs has 615 lines, of which about 520 are logic.
+- cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
