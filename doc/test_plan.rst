@@ -308,18 +308,27 @@ AR and 1 + beats for each AW on a memory port, 1.5 flits for each R beat and one
 port. After the window the queued bursts that have not been presented are dropped and the rest drain with
 full checking.
 
-The targets are those of the specification: at least 0.75 under uniform traffic in every mode and at least
-0.40 under group shift with UGAL-L. Group shift with minimal routing is run beside it and must stay at or
-below 0.125, because every response then crosses the one link from group g + 1. In the shift scenario with
-adaptive routing, and in the uniform scenario with Valiant routing, the remote groups send 87% and 100% of
-their traffic through a random intermediate (``+spread``), which also puts their Valiant transit on our links.
+The targets are those of the specification: at least 0.75 under uniform traffic and at least 0.40 under
+group shift with UGAL-L. Valiant crosses two global links per packet, which bounds it near 0.5 in this group,
+so the README reports it against that bound, while the run checks it against 0.75 and is listed as an
+expected failure. Group shift with minimal routing is run beside it and must stay at or below 0.125,
+because every response then crosses the one link from group g + 1.
 
-Under uniform traffic the transit rate follows from the offered load. Under group shift every remote group
-carries the same traffic as ours, so for each packet of ours that crosses a remote intermediate (a
-nonminimal or diverted head, or a response sent back through another group) one remote group s sends a
-packet through us toward group s + 1. A transit rate taken from the offered load would be twice what a
-link drains at an offered load of 1.0, and because a remote group sends from one queue, our responses would
-wait behind a backlog that grows for the whole run. ``+transit_offered`` brings back that offered rate.
+The remote groups are joined to each other by modelled global links, one per pair of groups, each carrying one
+flit per cycle after a delay of 20 cycles, and to our group by the link models, on which they send whole
+packets only with credits for all their flits. In the uniform and shift scenarios they also carry the traffic
+pattern among themselves. A packet that never touches our group is modelled by its length only, and one that
+picks our group as its intermediate becomes a real transit packet, checked when it reaches its destination
+group. Every packet a remote group sends (its requests, its responses to our clusters and its own traffic) is
+routed by the mode under test. Valiant takes a random intermediate, and UGAL-L compares 3 times the flits of
+the packet's class queued on the source group's link toward the destination with 5 times those queued toward
+a random intermediate plus ``UGAL_THRESHOLD``. A remote group has no second router, so in progressive mode it
+decides as UGAL-L does. A remote group keeps at most 1,024 of its own requests and 256 requests to our
+clusters outstanding and skips new ones beyond that, as its tracking tables would, so queues stay bounded when
+the network saturates. Under group shift the group before ours sends no requests to our clusters, so the
+figure counts only the lines of our own clusters and minimal routing is bounded at 0.125. The run prints how
+many of the remote groups' decisions were nonminimal, how many of their packets crossed our group, and the
+mean line latency. The figures therefore measure our group with remote groups that decide as it does.
 
 Scenarios
 ~~~~~~~~~
@@ -351,6 +360,30 @@ Run                                    Checks
                                        rises. Credits return while the port sleeps and every packet arrives
 ``cancel``                             acknowledge delays up to 40 cycles, so sleep requests fall before their
                                        acknowledge. A cancelled sleep is not counted as a wake
+``linkreset``                          a local link and a global link are each taken down while 3-flit packets
+                                       are half across them in both directions, and raised once both ends
+                                       report link ready. Lines caught by a link going down may end OKAY or
+                                       SLVERR, every other line must end OKAY, and the timeouts must equal the
+                                       packets lost: ``CUT_PACKETS`` plus ``ROUTE_DROPS`` plus the heads lost on
+                                       the lanes or in a remote group. At least one packet completed with filler
+                                       flits must reach its destination
+``hotstall``                           cluster (1, 0) is the hot spot of two routers and of the remote groups,
+                                       and its memory takes no request for 7,000 cycles. The terminal link
+                                       checker holds the ejection buffer to B = 50 with 16 per class, and the
+                                       responses to four other masters, cluster (1, 0) among them, keep at
+                                       least half of the rate they had before the stall
+``twostall``                           clusters (0, 0) and (1, 0) write and read each other while both memories
+                                       take requests until their 64-entry target tables are full and answer
+                                       none, three times. The run must complete under the cycle watchdog
+``storm``                              every cluster writes to every other with memory backpressure and both
+                                       class caps at 3, their smallest legal value, under the cycle watchdog
+``tablefull``                          cluster (0, 0) keeps single-line bursts of one ID outstanding to the slow
+                                       memory of (2, 0). At least 512 lines must be outstanding at the peak and
+                                       never more than 516 (the table plus one burst held and one being split on
+                                       each of AR and AW), with order and data checked
+``late``                               memory (1, 0) takes requests and holds its responses for 5,000 cycles
+                                       against a 2,500-cycle timeout, so masters see SLVERR and ``LATE_RESPONSES``
+                                       counts the responses that arrive later
 =====================================  ============================================================================
 
 In the power scenarios a monitor on the pins of every link port checks the handshake from both sides (the
