@@ -77,9 +77,10 @@ models of the endpoint ordering protocol) run outside CI.
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
-| Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent | MUTANTS | `make mutants`, `make formal` |
+| Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent | 27 of 30 killed, M014, M023 and M028 proved equivalent | `make mutants`, `make formal` |
 | Line and branch coverage of the RTL | at least 90% each | 100% of 2,174 lines and 100% of 900 branches in `rtl/`, 72 of 74 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed | `make gatecheck` |
+| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 25.8 minutes of wall time and 142 of CPU time, passed, with another group build running beside it | `.ci/run` |
 | Endpoint ordering models | no error | 4,869,094 and 797,522 states, no error | `make model` |
 
 ## Known issues
