@@ -188,7 +188,8 @@ afterwards.
      - When link-up falls mid-packet the input completes the packet with filler flits, forwarded to the
        endpoint, which drops and counts it. The output's link guard discards what is committed to it while
        the link is down and keeps discarding after link-up until none is left, before its counts go live.
-     - input_port (fillers), link_guard, router_level (linkdown), group_level (neighbour reset)
+     - input_port (fillers), link_guard, router_level (linkdown, filler). group_level linkreset runs it in
+       the group and fails today (README known issues)
    * - C2
      - high
      - The terminal credit manager sees one shared pool with a class share while the ejection buffer has a
@@ -204,7 +205,7 @@ afterwards.
        inputs and are never offered.
      - An input offers only heads whose output VC is ready, from registered ready bits of the credit
        managers, and the output still checks before it draws.
-     - alloc, group_level (two routers with full target tables)
+     - alloc. group_level twostall aims at it and fails today, because its set-up does not fill the tables
    * - C4
      - medium
      - A timed-out write W1 is still at the memory when a newer write W2 to the same line arrives under
