@@ -207,8 +207,10 @@
   // Clusters (0,0) and (1,0) write and read each other while both memories take requests until their
   // target tables are full and answer none, so the responses queue behind requests at both terminal
   // inputs. The run must finish under the cycle watchdog.
+  // Reads only, because a write whose line hash matches a held write stops the target's queue while the
+  // memory stalls, and the table would not fill
   task automatic run_two_stall();
-    stress_masters('{0, 0, 0, 1, 0}, 20);
+    stress_masters('{0, 0, 0, 1, 0}, 0);
     for (int r = 0; r < 2; r++)
     for (int t = 0; t < TermsUsed; t++) begin
       master[r][t].window = 'h40_0000;
