@@ -90,8 +90,8 @@ testing or reading the RTL, with its reason.
 
 - Accepted throughput misses its targets in the group: uniform random reaches 67.2% (minimal), 50.1% (UGAL-L) and 48.6% (progressive) against 75%, and group shift under UGAL-L 11.2% against 40%. This follows the wormhole build, whose allocator was tuned five ways, and the cut-through rebuild. UGAL-L and progressive accept less than minimal routing, so their decisions divert too much traffic, which has not been traced. The runs are listed in `dv/expected_fail.txt`.
 - group_level quiet fails: in one router the congestion estimator loads its registers in one cycle of the 5,000-cycle idle window, while every clock gate stays closed. The cause has not been traced, and the run is listed in `dv/expected_fail.txt`.
-- group_level linkreset fails: in its last run 11 flits left a link in the cycle link-up fell, and 8 of 169 timeouts had no lost or cut packet to account for them. The output port now holds back a flit while link-up is low, which this scenario has not run since. The run is listed in `dv/expected_fail.txt`.
-- group_level twostall fails because its set-up never fills a target table while the memory stalls, so the case of two routers with full target tables and responses queued behind requests (design review C3) is covered only by the allocator test. The run is listed in `dv/expected_fail.txt`.
+- group_level linkreset fails: 8 of 169 timeouts have no lost, cut or discarded packet to account for them, which has not been traced. The run is listed in `dv/expected_fail.txt`.
+- group_level twostall fails because in one of its three rounds a target table does not fill while its memory stalls, so the case of two routers with full target tables and responses queued behind requests (design review C3) is covered only by the allocator test. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The two largest functions of the group node's C++ (4.4 and 4.5 MB) come from the router's check for a head in a receive register naming each output, an OR over all 32 inputs, which dominates the group build.
