@@ -132,7 +132,7 @@ module tb;
     return !pool_short && class_total <= caps[vc_class(vc)];
   endfunction
 
-  // Ready bits as the contract gives them for the state of this cycle
+  // Ready bits as the credit rule gives them for the state of this cycle
   function automatic logic [NumVcs-1:0] model_ready(link_state_e link_state);
     logic [NumVcs-1:0] result;
     bit pool_short;
