@@ -75,22 +75,6 @@ package cj_link_pkg;
   bit tx_idle[MaxPorts];
   int sleeps[MaxPorts];
 
-  // Wormhole credit rule with one reserved flit per VC, still used by the group testbench
-  function automatic bit credit_allows(int occupancy[MaxVcs], int num_vcs, int depth, int pool_cap[2], int vc);
-    int pool;
-    int class_pool;
-    if (occupancy[vc] == 0) return 1;
-    pool = 0;
-    class_pool = 0;
-    for (int v = 0; v < num_vcs; v++) begin
-      if (occupancy[v] > 1) begin
-        pool += occupancy[v] - 1;
-        if ((v >= VcsPerClass) == (vc >= VcsPerClass)) class_pool += occupancy[v] - 1;
-      end
-    end
-    return pool < depth - num_vcs && class_pool < pool_cap[vc>=VcsPerClass];
-  endfunction
-
   // Cut-through admission of an L-flit packet on VC vc: one reserved packet per VC, a shared
   // pool of depth - 3 x num_vcs and a cap per class, with all L credits drawn at the head
   function automatic bit packet_allows(int used[MaxVcs], int num_vcs, int depth, int class_cap[2], int vc, int length);
