@@ -69,6 +69,7 @@ module cj_syn_drain #(
       .Cfg(Cfg)
   ) u_output_port (
       .clk_i        (clk_i),
+      .timer_clk_i  (clk_i),
       .rst_ni       (rst_ni),
       .idle_time_i  (idle_time_i),
       .time_i       (time_i),

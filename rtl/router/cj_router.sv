@@ -4,8 +4,8 @@
 // crossbar with their body flits right behind. Each output drains whole packets in
 // head-grant order through its link guard and output port. The router also derives
 // each output's busy flag for its idle timer, the per-port link ready flags and the
-// drained status. Every region except the time base runs on a clock from the power
-// manager.
+// drained status. Every region except the time base and the idle-timer expiry flags runs
+// on a clock from the power manager.
 module cj_router #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -294,6 +294,7 @@ module cj_router #(
         .Cfg(Cfg)
     ) u_output_port (
         .clk_i        (output_clk[p]),
+        .timer_clk_i  (clk_i),
         .rst_ni       (rst_ni),
         .idle_time_i  (cfg_i.idle_time),
         .time_i       (time_q),
