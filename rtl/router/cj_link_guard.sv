@@ -37,6 +37,7 @@ module cj_link_guard #(
   logic                          tail_out;
   logic                          lost;
   logic                          counted_q;
+  logic                          state_moves;
 
   // Drain side
   assign discard = flit_i.valid && state_q != LinkUp;
@@ -46,7 +47,7 @@ module cj_link_guard #(
   // Each packet that loses a flit counts once, at its first lost flit. That is its head, or a body
   // flit when the link fell after the head had gone. A flit taken in the cycle the pin falls,
   // before the state follows, is lost at the output port.
-  assign lost   = discard || !link_up_i;
+  assign lost = discard || !link_up_i;
   assign drop_o = drain && lost && !counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,8 +107,13 @@ module cj_link_guard #(
     end
   end
 
-  assign state_o  = state_q;
-  assign active_o = drain || draw_valid_i || state_d != state_q;
+  assign state_o = state_q;
+
+  // Clock enable. The state change is taken as if nothing were drawn, so the draw, which comes
+  // late from the VC allocator, only enters the last OR.
+  assign state_moves = link_up_i ? state_q == LinkDown || (state_q == LinkFlush && committed_q == '0)
+                                 : state_q != LinkDown;
+  assign active_o = draw_valid_i || drain || state_moves;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
