@@ -363,6 +363,17 @@ until request and acknowledge are both low again, which stops it for the whole s
 of the port are decoded in the cycle of the change and not registered, because a registered pulse would need
 one more clock edge to clear.
 
+We make the compare one cycle ahead, for the next cycle in case the port stays idle, and keep the result in
+an expiry flag that runs on the free clock. The output gate's enable reads the flag instead of the time base,
+which is a late net because it feeds all 64 ports. The flag changes only when the timer clears or expires,
+so a quiet router does not load it. Because the flag was computed with the previous cycle's ``IDLE_TIME``,
+the port also holds a copy of ``IDLE_TIME``. In the first cycle after a write the copy differs, the live
+compare decides and the gate is open, so a write still takes effect in the cycle after it completes.
+
+For example, with ``IDLE_TIME`` = 4 and the port idle from cycle c on, the timer arms in c, the flag is set at
+the end of c + 2, and the request is decided in c + 3 and is high from c + 4. The output gate is open in c
+and c + 3 and closed in c + 1 and c + 2.
+
 Clock gating
 ~~~~~~~~~~~~
 
@@ -380,7 +391,7 @@ allocator slice     32     input p has a candidate or a registered pick, or an o
 column group        32     one of the output's column buffers has a grant in flight or a flit to pop
 output port         32     a flit arrives from the crossbar or sits in the transmit register, a credit or draw
                            changes a count, the idle timer arms or clears, the sleep request or acknowledge
-                           changes, or the link state changes
+                           changes, the link state changes, or ``IDLE_TIME`` has just been written
 status              1      a received-flit event, a link ready flag or the drained flag changes
 ==================  =====  ==================================================================================
 
@@ -394,7 +405,8 @@ Inside a region the usual rules still hold. Pipeline and datapath registers load
 credit counters only on a draw or a credit, crossbar row and column registers only on a grant, and SRAM chip
 enables are low except on an access (an assertion in cj_input_port checks the bank enables). The only router
 register outside every gate that loads in every cycle is the 18-bit time base. The estimates and the
-re-evaluation table of cj_ugal are outside the gates as well, but they load only when their inputs change.
+re-evaluation table of cj_ugal and the expiry flags of the idle timers are outside the gates as well, but
+they load only when their inputs change.
 Idle timers and sleep time are both differences against
 a time base, so nothing counts cycles per port. The interface specification lists the structures of the node
 that stay clocked when it idles.
@@ -819,3 +831,41 @@ allocator through one OR2x2 at 497 ps (an INVx1 at 942 ps in the run before, whi
 and the time base register reaches the 64 input and output ports through one INVx1 with 257 loads at
 1,082 ps, which leaves the sleep request with only +219 ps. By the same estimate no failing kind would
 pass with those nets buffered, so the failures are logic depth.
+
+Output side timing
+~~~~~~~~~~~~~~~~~~
+
+A clock-gate enable is timed like a flop input. OpenSTA checks the ``ENA`` pin of ``ICGx1_ASAP7_75t_R``
+against the rising clock edge with the setup time from the slow-corner Liberty file of the platform. Over its
+table that setup is 43 to 155 ps, and at the slews of these runs it is 55 ps, so an enable formed in the
+router must arrive by 2,549 ps. A unit timed alone has its ``active_o`` as an output, so a path from one of
+its input pins to the enable gets the 520 ps pass-through budget instead.
+
+The output port's enable used to include the idle-timer compare against ``time_i``, an 18-bit subtraction
+and a compare, and failed that budget by 436 ps. It now reads the registered expiry flag (see `Output port
+and power`_), so ``time_i`` only reaches flops. The flit on ``flit_i`` left the port's busy term as well,
+because ``busy_i`` from the router already covers it. In the link guard the state change inside the enable
+is formed without the draw, and the draw from the VC allocator enters only the final OR. The figures come
+from ``make synth SYN_FILES=rtl/router.f`` with ``SYN_TOP`` set to the unit, and from ``make synth
+SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f``:
+
+================================================  ==============  ==========  ==========
+Path                                              Run             Before      After
+================================================  ==============  ==========  ==========
+``time_i`` to ``active_o``                        cj_output_port  -436 ps     no path
+``idle_time_i`` to ``active_o``                   cj_output_port  -41 ps      +58 ps
+``sleep_ack_i`` to ``active_o``                   cj_output_port  +166 ps     +187 ps
+``flit_i`` to ``active_o``                        cj_output_port  +230 ps     +239 ps
+``busy_i`` to ``active_o``                        cj_output_port  +253 ps     +300 ps
+``time_i`` to the idle timer and sleep request    cj_output_port  +570 ps     +436 ps
+``draw_valid_i`` to ``active_o``                  cj_link_guard   +168 ps     +316 ps
+``flit_i`` to ``active_o``                        cj_link_guard   +333 ps     +385 ps
+worst path of the slice                           cj_syn_drain    -436 ps     +58 ps
+registers to the output port's enable             cj_syn_drain    1,067 ps    807 ps
+================================================  ==============  ==========  ==========
+
+The last row is an arrival time, not a slack. ``idle_time_i`` is now the worst pin of the output port, but in
+the router it comes straight from the ``IDLE_TIME`` flops of cj_regs and arrives at the start of the cycle.
+The worst ``time_i`` path to a flop now ends at the expiry flag (before, at the idle timer's start), and it
+has room to spare, because in the router the time base leaves a flop instead of arriving 1,042 ps into the
+cycle. cj_power_mgr alone meets with 1,451 ps to spare, since every enable is one OR of the region's reports.

@@ -421,6 +421,7 @@ cj_endpoint       8          72      ``events_q``, ``started_q``                
                                                                                            ``!started_q``
 cj_event_counter  140        4,506   counts and the add stage of the vector counters       ``add_valid``, an event
 cj_loopback       1          267     flit and credit stages                                the flit or credit valid
+cj_output_port    32         32      expiry flag of the idle timer (``expired_q``)         a change of the flag
 cj_regs           1          2,978   configuration, access state, read data, PREADY,       APB access decode,
                                      PSLVERR, write strobe, interrupt registers            ``pready_load``,
                                                                                            ``write_ok_load``,
