@@ -66,6 +66,12 @@ between two packets for one output over every phase of the idle timer, with idle
 that no sleep request rises once the second head has passed the receive register. The ready scenario holds
 flits in one input behind a stalled output and checks link ready before and after the drain.
 
+router_smoke sends a few packets by hand through an 8-port router and goes through sleep, wake, link restart
+and filler flits. At the end it writes ``IDLE_TIME`` while every output's idle timer runs and checks the cycle
+in which the sleep requests rise. For example, with 40 written first and 5 written ten cycles later, the
+requests must rise in the eleventh cycle, because the count already exceeds the new value when it takes
+effect. The other cases keep 40, lower it to 12, just above the count, and raise 20 to 30.
+
 The stall scenario stops the downstream buffer of one local output from releasing, so heads for it wait in
 the input buffers for 70,000 or 280,000 cycles, and more heads join them at intervals during the stall. Every
 head's age on the link must lie within the scoreboard's window of its sent age plus its time in the router,

@@ -352,6 +352,44 @@ module tb;
     end
   endtask
 
+  // One IDLE_TIME write, and optionally a second one some cycles later, with every output idle
+  // and awake. Cycle n is the n-th cycle after the first write, and the second write applies from
+  // cycle after + 1. The request must be high from the first cycle n in which n reaches the
+  // IDLE_TIME then in effect, so it is seen at the n-th falling edge.
+  task automatic idle_write_trial(int first, int after, int second);
+    int expected_cycle;
+    int seen_cycle;
+    expected_cycle = 0;
+    for (int n = 1; expected_cycle == 0; n++) begin
+      if (n >= ((after != 0 && n > after) ? second : first)) expected_cycle = n;
+    end
+    seen_cycle = 0;
+    cfg.idle_time = 16'(first);
+    for (int n = 1; n <= expected_cycle + 4; n++) begin
+      @(negedge clk);
+      if (seen_cycle == 0 && sleep_req !== '0) begin
+        seen_cycle = n;
+        if (sleep_req !== '1) begin
+          $error("IDLE_TIME %0d then %0d after %0d: requests %b rose apart", first, second, after,
+                 sleep_req);
+          errors++;
+        end
+      end
+      if (n == after) cfg.idle_time = 16'(second);
+    end
+    if (seen_cycle != expected_cycle) begin
+      $error("IDLE_TIME %0d then %0d after %0d: request in cycle %0d, expected %0d", first, second,
+             after, seen_cycle, expected_cycle);
+      errors++;
+    end
+    cfg.idle_time = 16'd0;
+    repeat (12) @(negedge clk);
+    if (sleep_req !== '0 || sleep_ack !== '0) begin
+      $error("links still asleep after IDLE_TIME 0: req %b ack %b", sleep_req, sleep_ack);
+      errors++;
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -572,6 +610,13 @@ module tb;
         errors++;
       end
     end
+
+    // Phase 6, IDLE_TIME written while the idle timers run: kept, lowered below the count,
+    // lowered just above it, and raised
+    idle_write_trial(40, 0, 40);
+    idle_write_trial(40, 10, 5);
+    idle_write_trial(40, 10, 12);
+    idle_write_trial(20, 10, 30);
 
     check_quiet("end");
     $display("%0d flits out, worst head latency %0d cycles", flits_out, worst_latency);
