@@ -869,3 +869,9 @@ the router it comes straight from the ``IDLE_TIME`` flops of cj_regs and arrives
 The worst ``time_i`` path to a flop now ends at the expiry flag (before, at the idle timer's start), and it
 has room to spare, because in the router the time base leaves a flop instead of arriving 1,042 ps into the
 cycle. cj_power_mgr alone meets with 1,451 ps to spare, since every enable is one OR of the region's reports.
+
+In the router the output and column enables pass that OR (55 ps) on their way to the gate, so they must leave
+the units by about 2,490 ps. In the drain slice the draw, the crossbar grant and the busy flag take about
+220 ps from their pins to the enables, and ``link_up_i`` and ``sleep_ack_i`` about 430 ps. The draw, grant
+and busy flag must therefore arrive by about 2,270 ps and the two link pins by about 2,060 ps. These bounds
+are derived from the unit runs and have not been checked on a timed router.
