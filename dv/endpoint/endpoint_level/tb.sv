@@ -259,12 +259,13 @@ module tb;
     end
   endtask
 
+  // ENABLE changes between edges, because the initiator readies follow it without a register
   task automatic toggle_enable();
     repeat (20) begin
       repeat (pick(200, 600)) @(posedge clk);
-      cfg.enable = 1'b0;
+      @(negedge clk) cfg.enable = 1'b0;
       repeat (pick(20, 120)) @(posedge clk);
-      cfg.enable = 1'b1;
+      @(negedge clk) cfg.enable = 1'b1;
     end
   endtask
 

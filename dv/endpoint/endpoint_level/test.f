@@ -2,4 +2,6 @@
 dv/endpoint/ep_ref_pkg.sv
 dv/endpoint/ep_bfm_pkg.sv
 dv/endpoint/ep_bench_pkg.sv
+dv/common/cj_axi_check.sv
+dv/endpoint/ep_axi_bind.sv
 dv/endpoint/endpoint_level/tb.sv
