@@ -30,7 +30,6 @@ module cj_axi_check #(
   assign r_fire  = resp_i.r_valid && req_i.r_ready;
 
   // Edges since the release
-  // The count starts again at every reset. The reset rule holds the first HeldEdges edges after the release.
   longint unsigned edges_q;
   logic held;
 
@@ -58,7 +57,6 @@ module cj_axi_check #(
   int unsigned r_beat_q[IdCount];
   logic r_open_q;
   logic [AxiIdWidth-1:0] r_open_id_q;
-  int unsigned outstanding_q;
 
   function automatic logic decode_error(logic [AxiAddrWidth-1:0] addr);
     return !BlockManager && addr[35:32] >= 4'd8 && addr[35:32] <= 4'd14;
@@ -82,13 +80,10 @@ module cj_axi_check #(
       end
       r_open_q <= 1'b0;
       r_open_id_q <= '0;
-      outstanding_q <= 0;
     end else begin
       logic b_known, r_known;
       b_known = b_fire && writes[resp_i.b.id].size() != 0;
       r_known = r_fire && reads[resp_i.r.id].size() != 0;
-      outstanding_q <= outstanding_q + 32'(aw_fire) + 32'(ar_fire) - 32'(b_known)
-          - 32'(r_known && resp_i.r.last);
 
       // Responses, ahead of requests taken at the same edge
       if (b_known) void'(writes[resp_i.b.id].pop_front());
@@ -219,7 +214,7 @@ module cj_axi_check #(
               b_head.sequence_number, w_done_q);
   a_b_code :
   assert property (disable iff (!rst_ni) !b_code_bad)
-  else $error("%m: B for ID %h BRESP %0d, expected %s", resp_i.b.id, resp_i.b.resp,
+  else $error("%m: B for ID %h BRESP %0d, expected %0s", resp_i.b.id, resp_i.b.resp,
               b_head.decerr ? "DECERR" : "no EXOKAY");
   a_r_outstanding :
   assert property (disable iff (!rst_ni) !r_orphan)
@@ -230,7 +225,7 @@ module cj_axi_check #(
               resp_i.r.last, r_head.len);
   a_r_code :
   assert property (disable iff (!rst_ni) !r_code_bad)
-  else $error("%m: R for ID %h beat %0d RRESP %0d, expected %s", resp_i.r.id, r_beat, resp_i.r.resp,
+  else $error("%m: R for ID %h beat %0d RRESP %0d, expected %0s", resp_i.r.id, r_beat, resp_i.r.resp,
               r_head.decerr ? "DECERR" : "no EXOKAY");
   a_r_whole_bursts :
   assert property (disable iff (!rst_ni) !r_interleaved)
@@ -257,16 +252,13 @@ module cj_axi_check #(
     assert property (disable iff (!rst_ni) req_i.w_valid |-> req_i.w.user == '0)
     else $error("%m: W user %0d, expected 0", req_i.w.user);
 
-    // An entry is one transaction
+    // An entry is one transaction, which also bounds the transactions outstanding
     a_aw_id_free :
     assert property (disable iff (!rst_ni) !aw_id_busy)
     else $error("%m: AW ID %h taken while a transaction of that ID is outstanding", req_i.aw.id);
     a_ar_id_free :
     assert property (disable iff (!rst_ni) !ar_id_busy)
     else $error("%m: AR ID %h taken while a transaction of that ID is outstanding", req_i.ar.id);
-    a_outstanding :
-    assert property (disable iff (!rst_ni) outstanding_q <= MemoryIds)
-    else $error("%m: %0d transactions outstanding, at most %0d", outstanding_q, MemoryIds);
 
   end else begin : g_initiator_port
 

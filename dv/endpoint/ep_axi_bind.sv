@@ -1,6 +1,6 @@
 // AXI checkers on both port pairs of every endpoint
-// The endpoint sees the synchronized reset, so only its first edge after release is ruled out. Every AXI
-// output still comes from registers that hold their reset values at that edge.
+// The endpoint's reset is already synchronized, so we hold only the first edge after its release, where
+// every AXI output still comes from registers at their reset values.
 bind cj_endpoint cj_axi_check #(
     .BlockManager(1'b0),
     .HeldEdges   (1)
