@@ -392,6 +392,53 @@ and lowers it within ``WAKE_LATENCY`` of a wake) and counts sleep cycles, wakes 
 the end ``SLEEP_CYCLES`` and ``WAKES`` of every link port are read over APB and must lie between the
 monitor's counts before and after the read.
 
+AXI port checker
+----------------
+
+``dv/common/cj_axi_check.sv`` watches one AXI4 port pair at the pins of the block. Its parameter
+``BlockManager`` says which side the block drives: 0 for an initiator port, where the block is the
+subordinate, and 1 for a memory port. It keeps the bursts outstanding per ID in queues, updated in plain
+always blocks, and its concurrent assertions read those queues, so no property needs the sequence
+operators that Verilator accepts without checking. group_level binds it to the eight initiator ports and the
+eight memory ports of every cj_dfr (``dv/top/group_axi.sv``), and endpoint_level to both port pairs of every
+cj_endpoint (``dv/endpoint/ep_axi_bind.sv``). A failure names the instance, and so the node and cluster, with
+the rule broken and the values seen.
+
+================================  =====================================================================
+Rule                              Checked
+================================  =====================================================================
+valid and payload                 on all five channels, from either side, a valid stays high until its
+                                  handshake and its payload does not change meanwhile
+reset                             every valid and ready that the block drives is low at each edge with
+                                  the reset asserted and at the first edges after release (2 at cj_dfr,
+                                  E1 and E2, and 1 at cj_endpoint)
+write data                        AWLEN + 1 beats per burst with WLAST on the last one only, also when
+                                  W leads its AW
+write response                    only for an ID with a write outstanding, and only once the AW and the
+                                  last W beat of the oldest write of that ID were taken at an earlier edge
+read data                         only for an ID with a read outstanding, ARLEN + 1 beats for the oldest
+                                  AR of that ID, RLAST on the last beat only
+response codes                    no EXOKAY on R or B
+initiator port                    R bursts never interleaved, DECERR on every beat and on B of a burst
+                                  whose address names terminal 8 to 14, and only legal cluster bursts
+                                  (AxSIZE at most 5, no reserved burst type, WRAP of 2, 4, 8 or 16
+                                  beats at an address aligned to the size)
+memory port                       AR is a two-beat INCR of 32 bytes at a line address, AW one or two
+                                  such beats (a single beat starts at a half line), AxLOCK 0, region
+                                  and user 0 on AW, AR and W, IDs below 64 and never two transactions
+                                  outstanding with one ID
+================================  =====================================================================
+
+The IDs on a memory port are target-table entries, so the last rule also keeps the port within its 64
+transactions. We hold only one edge after release at cj_endpoint, because its reset is the synchronized one
+and its AXI outputs still come from registers at their reset values at that edge.
+
+Order per ID is checked through the queues. A response is always matched to the oldest request of its ID,
+so two R bursts of one ID that swap places fail on RLAST when their lengths differ, and fail on the response
+code when one of them is a predicted decode error. A B carries nothing but its ID and code, so two writes of
+one ID that swap their B responses pass the checker unless the codes differ where it predicts DECERR. The
+reference models catch the rest through the data and response codes.
+
 Clock gating structure
 ----------------------
 
