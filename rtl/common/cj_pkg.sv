@@ -400,8 +400,7 @@ package cj_pkg;
     logic [MaxGlobalPorts-1:0]                          global_port;
     logic [MaxGlobalPorts-1:0][GroupWidth-1:0]          far_group;
     logic [1:0][MaxGlobalPorts-1:0][MaxGlobalPorts-1:0] ahead;
-    logic [1:0][MaxGlobalPorts-1:0][CostWidth-1:0]      detour_cost;
-    logic [1:0][31:0][CostWidth-1:0]                    minimal_cost;
+    logic [1:0][31:0][MaxGlobalPorts-1:0]               detour_wins;
   } ugal_table_t;
 
   // The longest minimal path has three links and the longest Valiant path five

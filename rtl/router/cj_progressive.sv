@@ -1,9 +1,10 @@
 // Progressive re-evaluation of one head against this router's global ports. The eligible port with
 // the smallest estimate is taken from the order in the re-evaluation table, and the head is
-// diverted to it when the minimal port's cost exceeds the detour cost. Everything but the final
-// compare is precomputed in cj_ugal, so this fits the receive-register cycle.
+// diverted to it when the table says that port wins the UGAL compare against the minimal port.
+// cj_ugal makes every compare a cycle ahead, so only selection is left for the receive cycle.
 module cj_progressive #(
-    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg
+    parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
+    localparam int unsigned NumGlobal = Cfg.deep_last - Cfg.deep_first + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,18 +16,16 @@ module cj_progressive #(
     input logic msg_class_i,
     input logic [cj_pkg::PortWidth-1:0] minimal_port_i,
     output logic divert_o,
+    output logic [NumGlobal-1:0] choice_o,
     output logic [cj_pkg::PortWidth-1:0] port_o,
     output logic [cj_pkg::GroupWidth-1:0] far_group_o
 );
 
   import cj_pkg::*;
 
-  localparam int unsigned NumGlobal = Cfg.deep_last - Cfg.deep_first + 1;
-
   logic [NumGlobal-1:0] eligible;
   logic [NumGlobal-1:0] chosen;
-  logic [CostWidth-1:0] detour;
-  logic [CostWidth-1:0] minimal;
+  logic [NumGlobal-1:0] wins;
 
   // Candidate pick
   always_comb begin
@@ -46,20 +45,19 @@ module cj_progressive #(
 
   // One-hot select of the candidate
   always_comb begin
-    detour      = '0;
     port_o      = '0;
     far_group_o = '0;
     for (int a = 0; a < NumGlobal; a++) begin
       if (chosen[a]) begin
-        detour      = detour | table_i.detour_cost[msg_class_i][a];
         port_o      = port_o | PortWidth'(Cfg.deep_first + a);
         far_group_o = far_group_o | table_i.far_group[a];
       end
     end
   end
 
-  assign minimal  = table_i.minimal_cost[msg_class_i][minimal_port_i];
-  assign divert_o = (chosen != '0) && (minimal > detour);
+  assign wins     = table_i.detour_wins[msg_class_i][minimal_port_i][NumGlobal-1:0];
+  assign divert_o = (chosen & wins) != '0;
+  assign choice_o = chosen;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

@@ -1,9 +1,10 @@
 // Congestion estimator of the router. The credit counts of every output are summed per class,
 // charged the sleep penalty while the port sleeps or wakes, and registered. A second register
-// stage broadcasts the estimates to the endpoints and turns them into the costs and the global
-// port order that the progressive re-evaluation needs, so every decision sees the counts and
-// handshake levels of two cycles before. A port whose link is not up reads as full and is never
-// offered for a progressive diversion. Registers load only when their inputs change.
+// stage broadcasts the estimates to the endpoints and precomputes the progressive re-evaluation:
+// the order of the global ports and, for every minimal port, which global ports would win the
+// UGAL compare against it. Every decision sees the counts and handshake levels of two cycles
+// before. A port whose link is not up reads as full and is never offered for a diversion.
+// Registers load only when their inputs change.
 module cj_ugal #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -139,11 +140,23 @@ module cj_ugal #(
   ugal_table_t table_next;
   ugal_table_t table_q;
 
+  logic [1:0][NumPorts-1:0][CostWidth-1:0] minimal;
+  logic [1:0][NumGlobal-1:0][CostWidth-1:0] detour;
+
+  // The compares are made here, a cycle ahead, so the receive stage only selects a result
   always_comb begin
     table_next = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int c = 0; c < 2; c++) begin
-        table_next.minimal_cost[c][p] = minimal_cost(estimate_q[p][c]);
+    for (int c = 0; c < 2; c++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        minimal[c][p] = minimal_cost(estimate_q[p][c]);
+      end
+      for (int a = 0; a < NumGlobal; a++) begin
+        detour[c][a] = detour_cost(estimate_q[Cfg.deep_first+a][c], table_cfg.threshold);
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int a = 0; a < NumGlobal; a++) begin
+          table_next.detour_wins[c][p][a] = minimal[c][p] > detour[c][a];
+        end
       end
     end
     for (int a = 0; a < NumGlobal; a++) begin
@@ -155,8 +168,6 @@ module cj_ugal #(
       table_next.far_group[a] = (group_sum >= table_cfg.num_groups)
           ? GroupWidth'(group_sum - table_cfg.num_groups) : GroupWidth'(group_sum);
       for (int c = 0; c < 2; c++) begin
-        table_next.detour_cost[c][a] =
-            detour_cost(estimate_q[Cfg.deep_first+a][c], table_cfg.threshold);
         // A strict order: smaller estimate first, lower port on a tie
         for (int b = 0; b < NumGlobal; b++) begin
           table_next.ahead[c][a][b] =

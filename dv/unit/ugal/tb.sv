@@ -31,6 +31,7 @@ module tb;
   logic head_class;
   logic [PortWidth-1:0] head_port;
   logic divert;
+  logic [LastGlobal-FirstGlobal:0] divert_choice;
   logic [PortWidth-1:0] divert_port;
   logic [GroupWidth-1:0] divert_group;
 
@@ -59,6 +60,7 @@ module tb;
       .msg_class_i   (head_class),
       .minimal_port_i(head_port),
       .divert_o      (divert),
+      .choice_o      (divert_choice),
       .port_o        (divert_port),
       .far_group_o   (divert_group)
   );
@@ -238,6 +240,9 @@ module tb;
     end else if (divert && (int'(divert_port) != best || int'(divert_group) != far_group(best))) begin
       error($sformatf("diverted to port %0d group %0d, expected port %0d group %0d", divert_port, divert_group,
                       best, far_group(best)));
+    end
+    if (divert_choice != ((best < 0) ? '0 : (LastGlobal - FirstGlobal + 1)'(1) << (best - FirstGlobal))) begin
+      error($sformatf("candidate %b, expected port %0d", divert_choice, best));
     end
   endtask
 
