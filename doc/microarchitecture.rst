@@ -233,9 +233,11 @@ Every decision compares congestion estimates of the deciding router's own output
 router and sums, per output and class, the credit manager's used counts of the class's three VCs, adds
 ``SLEEP_PENALTY`` while the port's sleep request or acknowledge is high and registers the result. A second
 register stage does two jobs. It broadcasts the estimates to the eight endpoints, and it precomputes what the
-input ports need for a re-evaluation, all per class: three times each port's estimate (the minimal cost),
-five times each global port's estimate plus the threshold (the detour cost), the far group of each global
-port and a pairwise order of the global ports by estimate, lower port first on a tie. Both stages load only
+input ports need for a re-evaluation: the far group of each global port and, per class, a pairwise order of
+the global ports by estimate (lower port first on a tie) and the outcome of the UGAL compare for every pair of
+a minimal port and a global port. The compare takes three times the minimal port's estimate (the minimal
+cost) against five times the global port's estimate plus the threshold (the detour cost), so the table holds
+2 x 32 x 8 such bits. Both stages load only
 when a count, a sleep level or the configuration changes, so an idle router does not clock them. Every
 decision therefore sees the counts of two cycles before.
 
@@ -263,9 +265,9 @@ Progressive re-evaluation
 The decision is made for the head in the receive register (cycle 2), because the head's output port goes
 into the VC queue as the head is written. cj_progressive marks each global port eligible whose far group is
 neither the source nor the destination group and picks the one that the precomputed order puts ahead of every
-other eligible port. Only the compare of the minimal cost, selected by the lookahead, against that port's
-detour cost is left in the cycle. A diverted head is written with the global port as its output, so its body
-flits follow it and its output VC is one higher.
+other eligible port. The head is diverted when the table's compare bit for its lookahead and that port is
+set, so the cycle holds only selection and no arithmetic. A diverted head is written with the global port as
+its output, so its body flits follow it and its output VC is one higher.
 
 The lookahead for the next router has to be computed from the decided port, so the re-evaluated head cannot
 start route computation in cycle 2. It waits one cycle in a hold register and starts in cycle 3. The hold
@@ -276,6 +278,11 @@ body flit or an idle cycle breaks it. While a head sits in the hold register the
 decided output, as the head that keeps that output awake, so a diverted head wakes a sleeping global port
 exactly as any other head would. The router clears the progressive mark when it writes the route state,
 except on the source router's hop from a terminal to a local port.
+
+The report (``rx_head_ports_o``) is one-hot over the outputs, zero when no kept head is in the receive or
+hold register. The port decodes the lookahead and the chosen global port ahead of the decision, and the
+late divert bit only selects between the two, so the router forms each output's busy term as a plain OR of
+32 bits with no port compare.
 
 Allocation
 ----------

@@ -24,8 +24,7 @@ module cj_input_port #(
     input  cj_pkg::in_grant_t                            va_grant_i,
     input  cj_pkg::in_grant_t                            sa_grant_i,
     output cj_pkg::flit_t                                xbar_flit_o,
-    output logic                                         rx_head_valid_o,
-    output logic                [ cj_pkg::PortWidth-1:0] rx_head_port_o,
+    output logic                [     Cfg.num_ports-1:0] rx_head_ports_o,
     output logic                                         drop_o,
     output logic                                         conflict_o,
     output logic                                         empty_o,
@@ -37,6 +36,7 @@ module cj_input_port #(
   import cj_pkg::*;
 
   localparam int unsigned NumVcs = Cfg.num_vcs;
+  localparam int unsigned NumPorts = Cfg.num_ports;
   localparam int unsigned Depth = port_depth(Cfg, PortIndex);
   localparam int unsigned SlotWidth = $clog2(Depth);
   localparam int unsigned IndexWidth = SlotWidth - 1;
@@ -87,6 +87,9 @@ module cj_input_port #(
   logic                          diverted;
   logic         [GroupWidth-1:0] divert_group;
   logic         [ PortWidth-1:0] rx_port;
+  logic         [  NumPorts-1:0] minimal_ports;
+  logic         [  NumPorts-1:0] divert_ports;
+  logic         [  NumPorts-1:0] rx_ports;
   logic         [    NumVcs-1:0] poison_pending;
   info_t        [    NumVcs-1:0] synthetic_info;
   logic         [    NumVcs-1:0] synthetic_done;
@@ -124,6 +127,8 @@ module cj_input_port #(
       .diverted_o       (diverted),
       .divert_group_o   (divert_group),
       .port_o           (rx_port),
+      .minimal_ports_o  (minimal_ports),
+      .divert_ports_o   (divert_ports),
       .drop_o           (drop_o),
       .progressive_o    (progressive_o),
       .poison_pending_o (poison_pending),
@@ -355,6 +360,7 @@ module cj_input_port #(
   logic                         to_hold;
   logic                         route_start;
   logic         [PortWidth-1:0] hold_port_q;
+  logic         [ NumPorts-1:0] hold_ports_q;
   node_id_t                     hold_dst_q;
   route_state_t                 hold_route_q;
 
@@ -377,9 +383,10 @@ module cj_input_port #(
 
   always_ff @(posedge clk_i) begin
     if (to_hold) begin
-      hold_slot_q <= write_slot;
-      hold_port_q <= rx_port;
-      hold_dst_q  <= rx_dst;
+      hold_slot_q  <= write_slot;
+      hold_port_q  <= rx_port;
+      hold_ports_q <= rx_ports;
+      hold_dst_q   <= rx_dst;
       if (diverted) begin
         hold_route_q <= '{nonminimal: 1'b1, intermediate: divert_group, progressive: 1'b0};
       end else begin
@@ -424,9 +431,11 @@ module cj_input_port #(
     end
   end
 
-  // A head in the hold register keeps its output awake in place of the receive register
-  assign rx_head_valid_o = hold_valid_q || head_valid;
-  assign rx_head_port_o  = hold_valid_q ? hold_port_q : rx_port;
+  // A head in the hold register keeps its output awake in place of the receive register. The
+  // divert decision comes last, so the hold select is made for both of its outcomes.
+  assign rx_ports = diverted ? divert_ports : minimal_ports;
+  assign rx_head_ports_o = diverted ? (hold_valid_q ? hold_ports_q : divert_ports)
+      : (hold_valid_q ? hold_ports_q : minimal_ports);
 
   cj_rf_1r1w #(
       .Depth(Depth),

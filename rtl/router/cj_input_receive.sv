@@ -41,6 +41,8 @@ module cj_input_receive #(
     output logic                                          diverted_o,
     output logic                 [cj_pkg::GroupWidth-1:0] divert_group_o,
     output logic                 [ cj_pkg::PortWidth-1:0] port_o,
+    output logic                 [     Cfg.num_ports-1:0] minimal_ports_o,
+    output logic                 [     Cfg.num_ports-1:0] divert_ports_o,
     output logic                                          drop_o,
     output logic                                          progressive_o,
     output logic                 [       Cfg.num_vcs-1:0] poison_pending_o,
@@ -52,6 +54,8 @@ module cj_input_receive #(
   import cj_pkg::*;
 
   localparam int unsigned NumVcs = Cfg.num_vcs;
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned NumGlobal = Cfg.deep_last - Cfg.deep_first + 1;
 
   function automatic logic [RankWidth-1:0] age_rank(logic [AgeWidth-1:0] age);
     logic [RankWidth-1:0] rank;
@@ -150,6 +154,7 @@ module cj_input_receive #(
   // Progressive re-evaluation of a marked head that came over a local link
   logic                  reeval;
   logic                  divert;
+  logic [ NumGlobal-1:0] divert_choice;
   logic [ PortWidth-1:0] divert_port;
   logic [GroupWidth-1:0] divert_group;
   logic [ PortWidth-1:0] rx_port;
@@ -166,13 +171,15 @@ module cj_input_receive #(
         .msg_class_i   (class_of_kind(rx_head_fields.kind)),
         .minimal_port_i(rx_head_fields.lookahead),
         .divert_o      (divert),
+        .choice_o      (divert_choice),
         .port_o        (divert_port),
         .far_group_o   (divert_group)
     );
   end else begin : g_no_reeval
-    assign divert       = 1'b0;
-    assign divert_port  = '0;
-    assign divert_group = '0;
+    assign divert        = 1'b0;
+    assign divert_choice = '0;
+    assign divert_port   = '0;
+    assign divert_group  = '0;
   end
 
   assign reeval = rx_valid_q && rx_head_q && !head_drop && rx_head_fields.route.progressive
@@ -184,6 +191,19 @@ module cj_input_receive #(
   assign diverted_o = reeval && divert;
   assign divert_group_o = divert_group;
   assign port_o = rx_port;
+
+  // Output of a kept head for both outcomes, one-hot, so that the late divert decision only
+  // selects between them
+  always_comb begin
+    minimal_ports_o = '0;
+    divert_ports_o  = '0;
+    for (int o = 0; o < NumPorts; o++) begin
+      minimal_ports_o[o] = head_valid_o && rx_head_fields.lookahead == PortWidth'(o);
+    end
+    for (int a = 0; a < NumGlobal; a++) begin
+      divert_ports_o[Cfg.deep_first+a] = head_valid_o && divert_choice[a];
+    end
+  end
 
   // Only the source router's hop to a local port keeps the progressive mark
   always_comb begin

@@ -66,8 +66,7 @@ module cj_router #(
   logic        [  NumPorts-1:0]                column_ready;
   logic        [  NumPorts-1:0]                pending;
   logic        [  NumPorts-1:0]                input_empty;
-  logic        [  NumPorts-1:0]                rx_head_valid;
-  logic        [  NumPorts-1:0][PortWidth-1:0] rx_head_port;
+  logic        [  NumPorts-1:0][ NumPorts-1:0] rx_head_ports;
   logic        [  NumPorts-1:0]                head_waiting;
   logic        [  NumPorts-1:0]                busy;
   logic        [  NumPorts-1:0]                tx_valid;
@@ -143,8 +142,7 @@ module cj_router #(
         .va_grant_i     (va_grant[p]),
         .sa_grant_i     (sa_grant[p]),
         .xbar_flit_o    (row_flit[p]),
-        .rx_head_valid_o(rx_head_valid[p]),
-        .rx_head_port_o (rx_head_port[p]),
+        .rx_head_ports_o(rx_head_ports[p]),
         .drop_o         (drop_event_o[p]),
         .conflict_o     (conflict_event_o[p]),
         .empty_o        (input_empty[p]),
@@ -221,11 +219,7 @@ module cj_router #(
   always_comb begin
     head_waiting = '0;
     for (int i = 0; i < NumPorts; i++) begin
-      for (int o = 0; o < NumPorts; o++) begin
-        if (rx_head_valid[i] && 32'(rx_head_port[i]) == o) begin
-          head_waiting[o] = 1'b1;
-        end
-      end
+      head_waiting = head_waiting | rx_head_ports[i];
     end
   end
 
@@ -372,7 +366,7 @@ module cj_router #(
 
   // Loopback traffic must never turn around into the loopback port again
   a_no_loop_on_loop :
-  assert property (rx_head_valid[Cfg.loop_port] |-> 32'(rx_head_port[Cfg.loop_port]) != Cfg.loop_port);
+  assert property (!rx_head_ports[Cfg.loop_port][Cfg.loop_port]);
 
   // A packet's credits are drawn only by one head per output and cycle, with room for it
   for (genvar p = 0; p < NumPorts; p++) begin : g_check_output

@@ -34,8 +34,7 @@ module input_env #(
   in_grant_t                    va_grant;
   in_grant_t                    sa_grant;
   flit_t                        xbar_flit;
-  logic                         rx_head_valid;
-  logic        [ PortWidth-1:0] rx_head_port;
+  logic        [  NumPorts-1:0] rx_head_ports;
   logic                         drop;
   logic                         conflict;
   logic                         empty;
@@ -59,8 +58,7 @@ module input_env #(
       .va_grant_i     (va_grant),
       .sa_grant_i     (sa_grant),
       .xbar_flit_o    (xbar_flit),
-      .rx_head_valid_o(rx_head_valid),
-      .rx_head_port_o (rx_head_port),
+      .rx_head_ports_o(rx_head_ports),
       .drop_o         (drop),
       .conflict_o     (conflict),
       .empty_o        (empty),
@@ -689,8 +687,7 @@ module input_env #(
     // Drops and the idle-timer head report for last cycle's arrival
     check(drop == (last_valid && last_head && last_drop), "drop event mismatch");
     check(
-        rx_head_valid == (last_valid && last_head && !last_drop)
-          && (!rx_head_valid || rx_head_port == last_port),
+        rx_head_ports == ((last_valid && last_head && !last_drop) ? NumPorts'(1) << last_port : '0),
         "receive head report mismatch");
     if (drop) drops_seen++;
     if (conflict) conflicts++;
