@@ -587,6 +587,10 @@ cycles ago. Their count moves to a stale count, and the next that many heads to 
 covers with room to spare. Heads that are not stale come from the current epoch or the one before, older
 ones first, so the counter knows the parity of the head that leaves without storing it.
 
+The pop comes from the switch grant late in the cycle, so the counter only registers which of its three
+counts the pop hit and takes it off in the next cycle. The stale flag and every count are read after that
+correction, which gives the same flag in every cycle as an immediate update.
+
 ==============================  ==========================  ================================================
 Queue                           Counted in                  A stale head
 ==============================  ==========================  ================================================

@@ -23,44 +23,54 @@ module cj_epoch_count #(
 
   logic [NumQueues-1:0][1:0][CountWidth-1:0] count_q;
   logic [NumQueues-1:0][CountWidth-1:0] stale_q;
+  logic [NumQueues-1:0][1:0] pending_count_q;
+  logic [NumQueues-1:0] pending_stale_q;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     logic                                  push;
     logic                                  pop;
     logic                                  load;
+    logic                                  pending_load;
+    logic [           1:0][CountWidth-1:0] count_now;
+    logic [CountWidth-1:0]                 stale_now;
     logic                                  previous_left;
-    logic                                  stale_pop;
-    logic                                  previous_pop;
-    logic                                  current_pop;
-    logic [CountWidth-1:0]                 stale_kept;
-    logic [CountWidth-1:0]                 current_kept;
+    logic                                  stale_hit;
+    logic                                  previous_hit;
+    logic                                  current_hit;
     logic [CountWidth-1:0]                 current;
     logic [CountWidth-1:0]                 previous;
     logic [           1:0][CountWidth-1:0] count;
     logic [CountWidth-1:0]                 stale;
+    logic [           1:0]                 pending_count;
 
     assign push = push_valid_i && push_queue_i == QueueWidth'(q);
     assign pop = pop_valid_i && pop_queue_i == QueueWidth'(q);
-    assign stale_o[q] = stale_q[q] != '0;
 
-    // Heads that are not stale come from this epoch or the one before, older ones first. The pop
-    // arrives late from the switch allocator, so every sum is formed without it and the pop only
-    // picks the decremented copy.
-    assign previous_left = count_q[q][!epoch_i] != '0;
-    assign stale_pop = pop && (stale_o[q] || (advance_i && previous_left));
-    assign previous_pop = pop && !stale_o[q] && previous_left && !advance_i;
-    assign current_pop = pop && !stale_o[q] && !previous_left;
+    // The pop arrives late from the switch allocator, so it is only registered here and taken
+    // off the count it hit in the next cycle. The counts below are those after last cycle's pop.
+    assign count_now[0] = count_q[q][0] - CountWidth'(pending_count_q[q][0]);
+    assign count_now[1] = count_q[q][1] - CountWidth'(pending_count_q[q][1]);
+    assign stale_now = stale_q[q] - CountWidth'(pending_stale_q[q]);
+    assign stale_o[q] = stale_now != '0;
 
-    assign stale_kept = advance_i ? stale_q[q] + count_q[q][!epoch_i] : stale_q[q];
-    assign current_kept = push ? count_q[q][epoch_i] + 1'b1 : count_q[q][epoch_i];
+    // Heads that are not stale come from this epoch or the one before, older ones first
+    assign previous_left = count_now[!epoch_i] != '0;
+    assign stale_hit = stale_o[q] || (advance_i && previous_left);
+    assign previous_hit = !stale_o[q] && previous_left && !advance_i;
+    assign current_hit = !stale_o[q] && !previous_left;
 
-    assign stale = stale_pop ? stale_kept - 1'b1 : stale_kept;
-    assign current = current_pop ? current_kept - 1'b1 : current_kept;
-    assign previous = advance_i ? '0 : previous_pop ? count_q[q][!epoch_i] - 1'b1 : count_q[q][!epoch_i];
+    assign stale = advance_i ? stale_now + count_now[!epoch_i] : stale_now;
+    assign current = push ? count_now[epoch_i] + 1'b1 : count_now[epoch_i];
+    assign previous = advance_i ? '0 : count_now[!epoch_i];
     assign count[0] = epoch_i ? previous : current;
     assign count[1] = epoch_i ? current : previous;
 
-    assign load = push || pop || (advance_i && count_q[q][!epoch_i] != '0);
+    assign pending_count[0] = pop && (epoch_i ? previous_hit : current_hit);
+    assign pending_count[1] = pop && (epoch_i ? current_hit : previous_hit);
+
+    assign load = push || pending_stale_q[q] || pending_count_q[q] != '0
+        || (advance_i && previous_left);
+    assign pending_load = pop || pending_stale_q[q] || pending_count_q[q] != '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -72,13 +82,27 @@ module cj_epoch_count #(
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_count_q[q] <= '0;
+        pending_stale_q[q] <= 1'b0;
+      end else if (pending_load) begin
+        pending_count_q[q] <= pending_count;
+        pending_stale_q[q] <= pop && stale_hit;
+      end
+    end
+
 `ifndef SYNTHESIS
     a_pop_has_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pop |-> stale_q[q] != '0 || count_q[q] != '0);
+        pop |-> stale_now != '0 || count_now != '0);
+    a_pending_one :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {pending_stale_q[q], pending_count_q[q]}
+    ));
     a_within_depth :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(count_q[q][0]) + 32'(count_q[q][1]) + 32'(stale_q[q]) <= Depth);
+        32'(count_now[0]) + 32'(count_now[1]) + 32'(stale_now) <= Depth);
 `endif
   end
 

@@ -203,13 +203,17 @@ module cj_input_port #(
     assign front[v]       = entry[v][0];
   end
 
-  // Packet in progress, from its head's grant to its tail's
+  // Packet in progress, from its head's grant to its tail's. The switch grants a head only
+  // outside a packet, so the registered send state tells a head grant from a body grant and
+  // the late grant does not have to look at the granted entry for that.
   entry_t               granted;
+  logic                 granted_head;
   logic                 send_active_q;
   logic   [VcWidth-1:0] send_vc_q;
   logic   [        1:0] send_left_q;
 
   assign granted = front[sa_grant_i.vc];
+  assign granted_head = !send_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,7 +221,7 @@ module cj_input_port #(
       send_vc_q     <= '0;
       send_left_q   <= '0;
     end else if (sa_grant_i.valid) begin
-      if (granted.info.head) begin
+      if (granted_head) begin
         send_active_q <= !granted.info.tail;
         send_vc_q     <= sa_grant_i.vc;
         send_left_q   <= granted.info.length - 2'd1;
@@ -274,7 +278,7 @@ module cj_input_port #(
       logic va_here;
       logic head_leaves;
       va_here = va_grant_i.valid && (va_grant_i.vc == VcWidth'(v));
-      head_leaves = sa_grant_i.valid && (sa_grant_i.vc == VcWidth'(v)) && front[v].info.head;
+      head_leaves = sa_grant_i.valid && (sa_grant_i.vc == VcWidth'(v)) && granted_head;
       allocated_next[v] = (allocated_q[v] || va_here) && !head_leaves;
     end
   end
@@ -301,7 +305,7 @@ module cj_input_port #(
       .advance_i   (time_i[AgeWidth-1:0] == '1),
       .push_valid_i(keep && rx_info.head),
       .push_queue_i(VcIndexWidth'(rx_vc)),
-      .pop_valid_i (sa_grant_i.valid && granted.info.head),
+      .pop_valid_i (sa_grant_i.valid && granted_head),
       .pop_queue_i (VcIndexWidth'(sa_grant_i.vc)),
       .stale_o     (stale_front)
   );
@@ -319,12 +323,12 @@ module cj_input_port #(
       read_slot_q <= granted.slot;
       read_vc_q <= sa_grant_i.vc;
       read_q <= '{
-          head: granted.info.head,
+          head: granted_head,
           tail: granted.info.tail,
           poison: granted.info.poison,
           synthetic: granted.synthetic,
           out_vc: sa_grant_i.vc + VcWidth'(granted.info.up),
-          stale: granted.info.head && stale_front[sa_grant_i.vc]
+          stale: granted_head && stale_front[sa_grant_i.vc]
       };
     end
   end
