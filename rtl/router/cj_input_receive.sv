@@ -123,7 +123,7 @@ module cj_input_receive #(
   logic                                    drop_flit;
   info_t                                   rx_info;
   logic  [2**PortWidth-1:0]                port_down;
-  logic                                    rx_port_down;
+  logic  [2**PortWidth-1:0]                port_blocked;
 
   logic  [      NumVcs-1:0][          1:0] rx_left_q;
   logic  [      NumVcs-1:0]                rx_drop_q;
@@ -133,7 +133,6 @@ module cj_input_receive #(
 
   assign rx_head_fields = head_t'(rx_data_q);
   assign rx_role = cfg_i.port[rx_head_fields.lookahead].role;
-  assign rx_port_down = port_down[rx_head_fields.lookahead];
 
   // Same destination check as route computation, which answers too late for cycle 3
   assign dst_invalid = ((GroupWidth + 1)'(rx_head_fields.dst.group) >= cfg_i.num_groups)
@@ -141,7 +140,13 @@ module cj_input_receive #(
       || (rx_head_fields.dst.term >= TermWidth'(NumClusterTerms)
           && rx_head_fields.dst.term != LoopTerm);
   assign port_down = (2 ** PortWidth)'(port_down_i);
-  assign head_drop = (rx_role == RoleDisabled) || rx_port_down || dst_invalid;
+
+  // Blocked outputs are formed per port first, so the lookahead selects a single bit
+  for (genvar p = 0; p < 2 ** PortWidth; p++) begin : g_blocked
+    assign port_blocked[p] = cfg_i.port[p].role == RoleDisabled || port_down[p];
+  end
+
+  assign head_drop = port_blocked[rx_head_fields.lookahead] || dst_invalid;
   assign drop_flit = rx_valid_q && (rx_head_q ? head_drop : rx_drop_q[rx_vc_q]);
 
   assign keep_o = rx_valid_q && !drop_flit;

@@ -78,10 +78,15 @@ module cj_slot_pool #(
     store_read = (stored_q != '0) && kept < 3'd2;
   end
 
-  assign ready_next_o = (ready_count_next != '0) || store_read;
+  // The take arrives late from the drop decision, so these two are written out from the
+  // registered state with the take one gate from the output
+  logic refill_ready;
+
+  assign refill_ready = (never_used_q != CountWidth'(Entries)) || (stored_q != '0);
+  assign ready_next_o = (candidate_count > {2'b00, take_i}) || free_valid_i || refill_ready;
 
   // Any state change, for the port clock gate
-  assign busy_o = free_valid_i || take_i || never_used_take || store_read || return_q;
+  assign busy_o = free_valid_i || take_i || return_q || (candidate_count < 3'd2 && refill_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +148,10 @@ module cj_slot_pool #(
   assert property (free_to_store |-> 32'(stored_q) < Entries);
   a_ready_count_range :
   assert property (ready_count_q <= 2'd2);
+  a_ready_next_exact :
+  assert property (ready_next_o == ((ready_count_next != '0) || store_read));
+  a_busy_exact :
+  assert property (busy_o == (free_valid_i || take_i || never_used_take || store_read || return_q));
 `endif
 
 endmodule
