@@ -719,28 +719,39 @@ Wrapper                  Contents
                          the re-evaluation table of cj_ugal on ``reeval_i``.
 =======================  =====================================================================================
 
-Both slices meet the clock with room to spare, so cj_regs_counters, cj_progressive and cj_ugal were left as
-they are. The figures come from ``make synth SYN_FILES=syn/slices.f`` with ``SYN_TOP`` set to the wrapper, and
+Both slices meet the clock register to register with room to spare. The figures come from ``make synth
+SYN_FILES=syn/slices.f`` with ``SYN_TOP`` set to the wrapper, and
 the slack of the named paths from an OpenSTA query on its repaired netlist:
 
-==========================================================  ===========  ========  =========
-Path                                                        Slice        Arrival   Slack
-==========================================================  ===========  ========  =========
-endpoint event flop to the route-drop sum register          counters     1,005 ps  +1,590 ps
-endpoint event flop to its own counter                      counters     732 ps    +1,838 ps
-cj_regs configuration flops to the endpoint's route pick    counters     2,216 ps  +369 ps
-cj_ugal table through cj_progressive to the input list      progressive  1,422 ps  +1,174 ps
-cj_ugal table through cj_progressive to ``rx_head_port_o``  progressive  1,168 ps  +394 ps
-==========================================================  ===========  ========  =========
+===========================================================  ===========  ========  =========
+Path                                                         Slice        Arrival   Slack
+===========================================================  ===========  ========  =========
+endpoint event flop to the route-drop sum register           counters     1,005 ps  +1,590 ps
+endpoint event flop to its own counter                       counters     732 ps    +1,838 ps
+cj_regs configuration flops to the endpoint's route pick     counters     2,216 ps  +369 ps
+estimate flops to the re-evaluation table of cj_ugal         progressive  1,086 ps  +1,479 ps
+cj_ugal table through cj_progressive to the input list       progressive  1,055 ps  +1,540 ps
+cj_ugal table through cj_progressive to ``rx_head_ports_o``  progressive  907 ps    +655 ps
+``link_up_i`` through the input port to ``active_o``         progressive  1,327 ps  +235 ps
+===========================================================  ===========  ========  =========
 
-The path to ``rx_head_port_o`` is judged against the output budget, because the router logic behind it is
-being rebuilt. The configuration path had +439 ps in the endpoint timed alone, where ``cfg_i`` arrives at the
-clock edge, so the clock-to-output of the cj_regs flops and their buffering cost 70 ps. In the slice the table
-of cj_ugal feeds one input port, and in the router it feeds 23. With four ports (``SYN_PARAMS=Ports=4``)
-repair_design added one buffer stage on the table, and the two progressive paths lost 22 ps and 23 ps (+1,152
-ps and +371 ps). A tree for 23 ports needs about one stage more, which their slack covers. The worst paths
-left in the slices start at pins that keep their unit budget: ``sleep_ack_i`` into the sleep time base of
-cj_regs (+250 ps) and ``link_up_i`` through the input port to its clock-gate enable ``active_o`` (+79 ps).
+The configuration path had +439 ps in the endpoint timed alone, where ``cfg_i`` arrives at the clock edge,
+so the clock-to-output of the cj_regs flops and their buffering cost 70 ps. The worst path left in the
+counters slice starts at a pin that keeps its unit budget, ``sleep_ack_i`` into the sleep time base of
+cj_regs (+250 ps). Before the re-evaluation table held the compare results, the two progressive paths reached
+the input list at 1,422 ps and the head report at 1,168 ps.
+
+In the slice the table of cj_ugal feeds one input port, and in the router it feeds 23. With four ports
+(``SYN_PARAMS=Ports=4``) the head report arrives at 939 ps and the input list at 1,092 ps, and a tree for 23
+ports needs about one buffer stage more.
+
+The slack of the two paths that leave the slice is taken against the output budget, which is far from what
+the router puts behind them. ``rx_head_ports_o`` goes into a 32-input OR per output, then the busy input of
+the output port and its clock enable (267 ps in cj_output_port timed alone), and one OR in the power manager
+to the enable of the output clock gate. The ICG cell (ICGx1) wants its enable 55 to 155 ps before the clock,
+depending on the slews. Adding up these pieces puts the enable near 1,400 ps, more than 1,000 ps before the
+gate needs it. ``link_up_i`` comes from a pin of cj_dfr, and the input port's ``active_o`` meets only one OR
+before the input clock gate, so that enable also arrives near 1,400 ps.
 
 Endpoint timing
 ~~~~~~~~~~~~~~~
@@ -805,12 +816,23 @@ measured how long each path takes once the late signal has arrived, and compared
 cycle (1,042 ps) that the unit budget gives the far side of a port. In the run before, the epoch count of
 the input port took 1,038 ps from ``sa_grant_i`` to its counters, which is the whole share, so we changed it
 to form its counts with and without the pop and let the pop only select. We did the same for the window of
-the input list. In the router the epoch count now takes 725 ps after ``sa_grant_i`` and the window 253 ps
-(587 ps before). Timed alone with ``sa_grant_i`` at 1,042 ps (``SYN_PARAMS=PortIndex=23``),
-the epoch count went from 1,055 ps to 837 ps and the window from 641 ps to 312 ps. abc maps each module
-against the whole clock and does not know that the pop arrives late, so it still folds the pop into the
-counter logic and the gain is smaller than the structure would allow. The other paths after the allocator
-fit their share (times from this run):
+the input list. In the router the epoch count then took 725 ps after ``sa_grant_i`` and the window 253 ps
+(587 ps before). abc maps each module against the whole clock and does not know that the pop arrives late,
+so it still folded the pop into the counter logic. The epoch count now only registers the pop and takes it
+off in the next cycle (see `Request ages`_), and the input port tells a head grant from its registered send
+state, because the switch grants a head only outside a packet. Timed alone with ``sa_grant_i`` at 1,042 ps
+(``make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=23``):
+
+==========================  ======  ======
+Flops after ``sa_grant_i``  Before  After
+==========================  ======  ======
+epoch count                 966 ps  294 ps
+list window                 375 ps  359 ps
+read registers              432 ps  368 ps
+send state                  445 ps  339 ps
+==========================  ======  ======
+
+The other paths after the allocator fit their share (times from the router run):
 
 =====================================  ==========================  =============================
 Path after the late signal             Signal                      Time to the flop

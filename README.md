@@ -72,6 +72,7 @@ models of the endpoint ordering protocol) run outside CI.
 | Register-to-register slack, VC allocation with all 32 credit managers (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +157 ps on the loop from the ready bits through the output pick and draw back into them | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Register-to-register slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met, 0 register endpoints failing, the drain into the transmit register +829 ps | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
 | Register-to-register slack, cj_switch_alloc alone | no negative slack at 2,604 ps | met, worst +122 ps from `send_i` into the head picks | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
 | Setup slack, cj_endpoint (289,494 cells after repair_design) | no negative slack at 2,604 ps | met, worst +307 ps, measured before the cut-through change of its network interface | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters) | no negative slack at 2,604 ps | met, event flops to counters +1,590 ps, measured before the cut-through change | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
