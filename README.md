@@ -95,7 +95,7 @@ testing or reading the RTL, with its reason.
 - group_level twostall fails because in one of its three rounds a target table does not fill while its memory stalls, so the case of two routers with full target tables and responses queued behind requests (design review C3) is covered only by the allocator test. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
-- The two largest functions of the group node's C++ (4.4 and 4.5 MB) come from the router's check for a head in a receive register naming each output, an OR over all 32 inputs, which dominates the group build.
+- The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
 - cj_router and cj_dfr have not been synthesized whole since the cut-through change. At about 5 KB of OpenROAD memory per cell, the router (about 4.2 million cells) needs about 24 GB and cj_dfr about 35 GB, beyond this 24 GB machine, so the figures above are per unit and per slice.
 - Pass-through paths are timed only against the unit budget of 520 ps: `va_grant_i` and `send_i` to `sa_grant_o` in cj_switch_alloc (-248 ps), `cand_i` to `request_port_o` in cj_vc_alloc (-133 ps) and `time_i` to the output port's clock enable (-526 ps). Their sources and sinks are flops in the router, and the joined paths have not been timed.
 - In cj_syn_alloc the clock enable of an output's credit manager follows its draw and arrives 2,397 ps into the cycle, which leaves about 200 ps for the clock gate's setup. That margin has not been checked against the gate's own setup time.
