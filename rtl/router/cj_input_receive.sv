@@ -41,6 +41,8 @@ module cj_input_receive #(
     output logic                                          diverted_o,
     output logic                 [cj_pkg::GroupWidth-1:0] divert_group_o,
     output logic                 [ cj_pkg::PortWidth-1:0] port_o,
+    output logic                 [     Cfg.num_ports-1:0] minimal_ports_o,
+    output logic                 [     Cfg.num_ports-1:0] divert_ports_o,
     output logic                                          drop_o,
     output logic                                          progressive_o,
     output logic                 [       Cfg.num_vcs-1:0] poison_pending_o,
@@ -52,6 +54,8 @@ module cj_input_receive #(
   import cj_pkg::*;
 
   localparam int unsigned NumVcs = Cfg.num_vcs;
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned NumGlobal = Cfg.deep_last - Cfg.deep_first + 1;
 
   function automatic logic [RankWidth-1:0] age_rank(logic [AgeWidth-1:0] age);
     logic [RankWidth-1:0] rank;
@@ -119,7 +123,7 @@ module cj_input_receive #(
   logic                                    drop_flit;
   info_t                                   rx_info;
   logic  [2**PortWidth-1:0]                port_down;
-  logic                                    rx_port_down;
+  logic  [2**PortWidth-1:0]                port_blocked;
 
   logic  [      NumVcs-1:0][          1:0] rx_left_q;
   logic  [      NumVcs-1:0]                rx_drop_q;
@@ -129,7 +133,6 @@ module cj_input_receive #(
 
   assign rx_head_fields = head_t'(rx_data_q);
   assign rx_role = cfg_i.port[rx_head_fields.lookahead].role;
-  assign rx_port_down = port_down[rx_head_fields.lookahead];
 
   // Same destination check as route computation, which answers too late for cycle 3
   assign dst_invalid = ((GroupWidth + 1)'(rx_head_fields.dst.group) >= cfg_i.num_groups)
@@ -137,7 +140,13 @@ module cj_input_receive #(
       || (rx_head_fields.dst.term >= TermWidth'(NumClusterTerms)
           && rx_head_fields.dst.term != LoopTerm);
   assign port_down = (2 ** PortWidth)'(port_down_i);
-  assign head_drop = (rx_role == RoleDisabled) || rx_port_down || dst_invalid;
+
+  // Blocked outputs are formed per port first, so the lookahead selects a single bit
+  for (genvar p = 0; p < 2 ** PortWidth; p++) begin : g_blocked
+    assign port_blocked[p] = cfg_i.port[p].role == RoleDisabled || port_down[p];
+  end
+
+  assign head_drop = port_blocked[rx_head_fields.lookahead] || dst_invalid;
   assign drop_flit = rx_valid_q && (rx_head_q ? head_drop : rx_drop_q[rx_vc_q]);
 
   assign keep_o = rx_valid_q && !drop_flit;
@@ -150,6 +159,7 @@ module cj_input_receive #(
   // Progressive re-evaluation of a marked head that came over a local link
   logic                  reeval;
   logic                  divert;
+  logic [ NumGlobal-1:0] divert_choice;
   logic [ PortWidth-1:0] divert_port;
   logic [GroupWidth-1:0] divert_group;
   logic [ PortWidth-1:0] rx_port;
@@ -166,13 +176,15 @@ module cj_input_receive #(
         .msg_class_i   (class_of_kind(rx_head_fields.kind)),
         .minimal_port_i(rx_head_fields.lookahead),
         .divert_o      (divert),
+        .choice_o      (divert_choice),
         .port_o        (divert_port),
         .far_group_o   (divert_group)
     );
   end else begin : g_no_reeval
-    assign divert       = 1'b0;
-    assign divert_port  = '0;
-    assign divert_group = '0;
+    assign divert        = 1'b0;
+    assign divert_choice = '0;
+    assign divert_port   = '0;
+    assign divert_group  = '0;
   end
 
   assign reeval = rx_valid_q && rx_head_q && !head_drop && rx_head_fields.route.progressive
@@ -184,6 +196,19 @@ module cj_input_receive #(
   assign diverted_o = reeval && divert;
   assign divert_group_o = divert_group;
   assign port_o = rx_port;
+
+  // Output of a kept head for both outcomes, one-hot, so that the late divert decision only
+  // selects between them
+  always_comb begin
+    minimal_ports_o = '0;
+    divert_ports_o  = '0;
+    for (int o = 0; o < NumPorts; o++) begin
+      minimal_ports_o[o] = head_valid_o && rx_head_fields.lookahead == PortWidth'(o);
+    end
+    for (int a = 0; a < NumGlobal; a++) begin
+      divert_ports_o[Cfg.deep_first+a] = head_valid_o && divert_choice[a];
+    end
+  end
 
   // Only the source router's hop to a local port keeps the progressive mark
   always_comb begin

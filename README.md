@@ -72,6 +72,7 @@ models of the endpoint ordering protocol) run outside CI.
 | Register-to-register slack, VC allocation with all 32 credit managers (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +157 ps on the loop from the ready bits through the output pick and draw back into them | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Register-to-register slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met, 0 register endpoints failing, the drain into the transmit register +829 ps, and every pin path within its budget (worst +58 ps, `idle_time_i` to the output port's clock enable) | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
 | Register-to-register slack, cj_switch_alloc alone | no negative slack at 2,604 ps | met, worst +122 ps from `send_i` into the head picks | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
+| Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
 | Setup slack, cj_endpoint (289,494 cells after repair_design) | no negative slack at 2,604 ps | met, worst +307 ps, measured before the cut-through change of its network interface | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters) | no negative slack at 2,604 ps | met, event flops to counters +1,590 ps, measured before the cut-through change | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
@@ -94,7 +95,7 @@ testing or reading the RTL, with its reason.
 - group_level twostall fails because in one of its three rounds a target table does not fill while its memory stalls, so the case of two routers with full target tables and responses queued behind requests (design review C3) is covered only by the allocator test. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
-- The two largest functions of the group node's C++ (4.4 and 4.5 MB) come from the router's check for a head in a receive register naming each output, an OR over all 32 inputs, which dominates the group build.
+- The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
 - cj_router and cj_dfr have not been synthesized whole since the cut-through change. At about 5 KB of OpenROAD memory per cell, the router (about 4.2 million cells) needs about 24 GB and cj_dfr about 35 GB, beyond this 24 GB machine, so the figures above are per unit and per slice.
 - Pass-through paths are timed only against the unit budget of 520 ps: `va_grant_i` and `send_i` to `sa_grant_o` in cj_switch_alloc (-248 ps), and `cand_i` to `request_port_o` in cj_vc_alloc (-133 ps). Their sources and sinks are flops in the router, and the joined paths have not been timed.
 - In cj_syn_alloc the clock enable of an output's credit manager follows its draw and arrives 2,397 ps into the cycle, which leaves about 200 ps for the clock gate. The gate's own setup is 55 ps at the slews of these runs (43 to 155 ps over its slow-corner Liberty table), and with the OR in cj_power_mgr (about 55 ps) about 100 ps should remain, an estimate that no joined netlist has timed.
