@@ -28,22 +28,6 @@ module cj_link_check
   int open_count;
   bit open_filler;
 
-  function automatic bit head_allowed(int vc, int length);
-    int pool;
-    int class_pool;
-    int count;
-    pool = 0;
-    class_pool = 0;
-    for (int v = 0; v < NumVcs; v++) begin
-      count = used[v] + (v == vc ? length : 0);
-      if (count > MaxPacketFlits) begin
-        pool += count - MaxPacketFlits;
-        if ((v >= VcsPerClass) == (vc >= VcsPerClass)) class_pool += count - MaxPacketFlits;
-      end
-    end
-    return pool <= int'(depth_i) - MaxPacketFlits * NumVcs && class_pool <= int'(class_cap_i[vc>=VcsPerClass]);
-  endfunction
-
   function automatic void clear();
     for (int v = 0; v < NumVcs; v++) used[v] = 0;
     open = 0;
@@ -56,6 +40,7 @@ module cj_link_check
   always @(posedge clk_i or negedge rst_ni) begin
     int vc;
     int total;
+    int caps[2];
     head_t head;
 
     if (!rst_ni) begin
@@ -83,6 +68,7 @@ module cj_link_check
         // Head: draws its whole packet
         if (flit_i.head && vc < NumVcs) begin
           head = head_t'(flit_i.data);
+          caps = '{int'(class_cap_i[0]), int'(class_cap_i[1])};
           assert (!open)
           else
             $error(
@@ -97,7 +83,7 @@ module cj_link_check
           else $error("%s: head on VC %0d with length 0", Name, vc);
           assert (!flit_i.poison)
           else $error("%s: poisoned head on VC %0d", Name, vc);
-          assert (head_allowed(vc, int'(head.length)))
+          assert (cj_link_pkg::packet_allows(used, NumVcs, int'(depth_i), caps, vc, int'(head.length)))
           else
             $error(
                 "%s: %0d-flit head on VC %0d breaks the credit rule, used %p, B %0d, caps %0d %0d",

@@ -76,8 +76,9 @@ package cj_link_pkg;
   int sleeps[MaxPorts];
 
   // Cut-through admission of an L-flit packet on VC vc: one reserved packet per VC, a shared
-  // pool of depth - 3 x num_vcs and a cap per class, with all L credits drawn at the head
-  function automatic bit packet_allows(int used[MaxVcs], int num_vcs, int depth, int class_cap[2], int vc, int length);
+  // pool of depth - 3 x num_vcs and a cap per class, with all L credits drawn at the head. used holds
+  // the counts before the head and may be any array of at least num_vcs entries.
+  function automatic bit packet_allows(int used[], int num_vcs, int depth, int class_cap[2], int vc, int length);
     int pool;
     int class_pool;
     int count;

@@ -698,7 +698,7 @@ package group_pkg;
           if (tx_flit[e].head && vc < NumVcs) begin
             int length;
             length = length_of(tx_flit[e]);
-            if (!packet_allows(used[e], length, vc, LocalDepth, cap))
+            if (!cj_link_pkg::packet_allows(used[e], NumVcs, LocalDepth, cap, vc, length))
               fail($sformatf("%s: end %0d sent a %0d-flit packet on VC %0d without credit (%p)", name, e, length,
                              vc, used[e]));
             used[e][vc] += length;
@@ -1254,7 +1254,7 @@ package group_pkg;
         if (tx_flit.head && vc < NumVcs) begin
           int length;
           length = length_of(tx_flit);
-          if (!packet_allows(out_used, length, vc, GlobalDepth, cap))
+          if (!cj_link_pkg::packet_allows(out_used, NumVcs, GlobalDepth, cap, vc, length))
             fail($sformatf("global %0d.%0d: sent a %0d-flit packet on VC %0d without credit (%p)", router, port,
                            length, vc, out_used));
           out_used[vc] += length;
@@ -1290,7 +1290,8 @@ package group_pkg;
       credit_stalled = 0;
       if (up && !remote_hold && sending == null) begin
         bit blocked[NumVcs][4];
-        foreach (blocked[v, length]) blocked[v][length] = (length == 0) || !packet_allows(used, length, v, GlobalDepth, cap);
+        foreach (blocked[v, length])
+        blocked[v][length] = (length == 0) || !cj_link_pkg::packet_allows(used, NumVcs, GlobalDepth, cap, v, length);
         foreach (out_queue[i]) begin
           int vc, length;
           vc = out_queue[i].vc();

@@ -1,31 +1,14 @@
-// Cut-through credit rule of a receiving buffer, shared by the link models and the terminal link checker
+// Link helpers of the group models and the terminal link checkers bound in the endpoints
 package group_rule_pkg;
   import cj_pkg::*;
 
   localparam int RuleVcs = 6;
-  localparam int Reserved = MaxPacketFlits;
 
   // Flits or credits on the pins in the first cycles after link-up falls, before the port has registered it
   localparam int DownGrace = 3;
 
   // Packets seen by the terminal link checkers inside a node, which the node passes out
   int packets;
-
-  // Head of an L-flit packet on VC vc, with used[] as it stands before the head draws its credits
-  function automatic bit packet_allows(int used[RuleVcs], int length, int vc, int depth, int cap[2]);
-    int pool, class_pool;
-    pool = 0;
-    class_pool = 0;
-    for (int v = 0; v < RuleVcs; v++) begin
-      int count;
-      count = used[v] + ((v == vc) ? length : 0);
-      if (count > Reserved) begin
-        pool += count - Reserved;
-        if (v / 3 == vc / 3) class_pool += count - Reserved;
-      end
-    end
-    return pool <= depth - Reserved * RuleVcs && class_pool <= cap[vc/3];
-  endfunction
 
   function automatic int length_of(flit_t flit);
     head_t head;
@@ -35,7 +18,7 @@ package group_rule_pkg;
 
   // A 3-flit packet would still be allowed on VC vc
   function automatic bit vc_ready(int used[RuleVcs], int vc, int depth, int cap[2]);
-    return packet_allows(used, Reserved, vc, depth, cap);
+    return cj_link_pkg::packet_allows(used, RuleVcs, depth, cap, vc, MaxPacketFlits);
   endfunction
 
 endpackage
