@@ -1188,6 +1188,8 @@ package group_pkg;
         return;
       end
       pass_check();
+      line.delivered = 1;
+      line.delivered_time = now;
 
       // Requests steered to be lost or answered after their timeout
       action = region_action(line.offset());
@@ -1868,6 +1870,20 @@ package group_pkg;
       end
     endfunction
 
+    // One line per timeout in the link reset scenario, with where its request got to
+    function void report_timeout(ep_burst burst, longint issued);
+      ep_line line;
+      string fate;
+      if (!caught_only) return;
+      line = burst.lines[0];
+      if (!remote_target(burst)) fate = "target in our group";
+      else if (line.delivered) fate = $sformatf("request reached its remote group in cycle %0d", line.delivered_time);
+      else fate = "request never reached its remote group";
+      $display("timeout: master %0d.%0d %s ID %0d line %h of %s, issued in cycle %0d, SLVERR in cycle %0d, %s", router,
+               term, burst.write ? "write" : "read", burst.ax.id, line.line, node_name(node_id_t'(line.line[41:26])),
+               issued, now, fate);
+    endfunction
+
     function bit may_time_out(ep_burst burst);
       return timeouts_allowed && (!caught_only || burst.epoch == 1);
     endfunction
@@ -1906,7 +1922,10 @@ package group_pkg;
       expected = line_resp(burst, line);
       if (line.observed_resp < 0) begin
         line.observed_resp = int'(r.resp);
-        if (may_time_out(burst) && r.resp == RespSlverr && expected == RespOkay) timeouts_seen++;
+        if (may_time_out(burst) && r.resp == RespSlverr && expected == RespOkay) begin
+          timeouts_seen++;
+          report_timeout(burst, issue_time[0][id].size() > 0 ? issue_time[0][id][0] : -1);
+        end
       end else if (line.observed_resp != int'(r.resp))
         fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, earlier beats of its line had %0d", index,
                        burst.ax.addr, id, beat, r.resp, line.observed_resp));
@@ -1967,6 +1986,7 @@ package group_pkg;
       if (may_time_out(burst) && b.resp == RespSlverr && expected == RespOkay) begin
         expected = RespSlverr;
         timeouts_seen++;
+        report_timeout(burst, issue_time[1][id].size() > 0 ? issue_time[1][id][0] : -1);
       end
       if (b.resp != expected)
         fail($sformatf("master %0d: write %h ID %0d resp %0d, expected %0d", index, burst.ax.addr, id, b.resp,

@@ -26,7 +26,10 @@ package group_quiet_pkg;
   function automatic void enable_seen(string name);
     enables_high++;
     if (loud.exists(name)) loud[name]++;
-    else loud[name] = 1;
+    else begin
+      loud[name] = 1;
+      $display("quiet: %s first high at the edge of time %0t", name, $time);
+    end
   endfunction
 
   function automatic void list_loud();

@@ -889,6 +889,78 @@ module tb;
     end
   end
 
+  // Pin history of each node in the quiet scenario, printed when an enable rises in a window
+  localparam int TraceDepth = 48;
+  bit quiet_trace;
+  string pin_history[NumRouters][$];
+  time last_traffic[NumRouters];
+  logic [30:8] trace_req[NumRouters];
+  logic [30:8] trace_ack[NumRouters];
+  logic [30:8] trace_up[NumRouters];
+  logic [31:0] trace_node_req[NumRouters];
+
+  function automatic string flit_text(string side, int port, flit_t flit);
+    return $sformatf(" %s flit %0d vc %0d%s%s", side, port, flit.vc, flit.head ? " head" : "", flit.tail ? " tail" : "");
+  endfunction
+
+  function automatic string level_text(string name, logic [30:8] bits, logic [30:8] previous);
+    string text;
+    text = "";
+    for (int p = 8; p <= 30; p++) if (bits[p] !== previous[p]) text = {text, $sformatf(" %s %0d=%0b", name, p, bits[p])};
+    return text;
+  endfunction
+
+  always @(posedge clk) begin
+    if (quiet_trace)
+      for (int r = 0; r < NumRouters; r++) begin
+        string line;
+        line = "";
+
+        // Traffic on the pins
+        for (int p = 8; p <= 30; p++) begin
+          if (rx_flit[r][p].valid) line = {line, flit_text("rx", p, rx_flit[r][p])};
+          if (tx_flit[r][p].valid) line = {line, flit_text("tx", p, tx_flit[r][p])};
+          if (rx_credit[r][p].valid) line = {line, $sformatf(" credit out %0d vc %0d", p, rx_credit[r][p].vc)};
+          if (tx_credit[r][p].valid) line = {line, $sformatf(" credit in %0d vc %0d", p, tx_credit[r][p].vc)};
+        end
+        for (int t = 0; t < 8; t++) begin
+          if (cl_req[r][t].aw_valid || cl_req[r][t].ar_valid || cl_req[r][t].w_valid || cl_resp[r][t].r_valid ||
+              cl_resp[r][t].b_valid)
+            line = {line, $sformatf(" initiator %0d", t)};
+          if (mem_req[r][t].aw_valid || mem_req[r][t].ar_valid || mem_req[r][t].w_valid || mem_resp[r][t].r_valid ||
+              mem_resp[r][t].b_valid)
+            line = {line, $sformatf(" memory %0d", t)};
+        end
+        if (apb_req[r].psel) line = {line, " apb"};
+        if (line != "") last_traffic[r] = $time;
+
+        // Handshake levels, and the terminal and loopback sleep requests inside the node
+        line = {line, level_text("req", sleep_req[r], trace_req[r]), level_text("ack", sleep_ack[r], trace_ack[r]),
+                level_text("up", link_up[r], trace_up[r])};
+        for (int p = 0; p < 32; p++)
+        if ((p < 8 || p == 31) && quiet_sleep_req[r][p] !== trace_node_req[r][p])
+          line = {line, $sformatf(" node req %0d=%0b", p, quiet_sleep_req[r][p])};
+        trace_req[r] = sleep_req[r];
+        trace_ack[r] = sleep_ack[r];
+        trace_up[r] = link_up[r];
+        trace_node_req[r] = quiet_sleep_req[r];
+
+        if (line != "") begin
+          pin_history[r].push_back($sformatf("time %0t:%s", $time, line));
+          if (pin_history[r].size() > TraceDepth) void'(pin_history[r].pop_front());
+        end
+      end
+  end
+
+  // Called at the falling edge after the rising edge that sampled the enable. The clock period is 2.
+  function automatic void print_pin_history(int r);
+    time edge_time;
+    edge_time = $time - 1;
+    $display("quiet: router %0d, enable high at the edge of time %0t, %0d cycles after the last traffic on its pins",
+             r, edge_time, (edge_time - last_traffic[r]) / 2);
+    foreach (pin_history[r][i]) $display("quiet:   router %0d at %s", r, pin_history[r][i]);
+  endfunction
+
   // Traffic stopped, every link port asleep and every terminal and loopback output with its sleep request
   // high, as sampled at this edge
   function automatic bit node_quiet();
@@ -920,6 +992,7 @@ module tb;
     void'($value$plusargs("quiet_window=%d", window));
     check_quiet_probes();
     check_load_probes();
+    quiet_trace = 1;
     for (int r = 0; r < NumRouters; r++) void'(apb[r].push(1, 12'h024, 24, 0));
     wait_apb();
     set_masters('{1, 3, 0, 0, 1}, bursts);
@@ -940,6 +1013,7 @@ module tb;
       while (cycles < window) begin
         @(negedge clk);
         if (quiet_event) break;
+        for (int r = 0; r < NumRouters; r++) if (quiet_enables[r] != last_count[r]) print_pin_history(r);
         last_count = quiet_enables;
         cycles++;
       end
