@@ -103,7 +103,11 @@ link port, an AXI request, an APB access, or a change of link-up or sleep acknow
 the enables sampled in the cycle of the event are not counted. A new window then opens once the nodes are quiet
 again, and the run fails if four windows in a row are cut short. It also fails when a node has fewer probes than
 the gates and banks listed in the microarchitecture (425 clock gates, 80 SRAM banks), no register-file probe, or
-counts that differ from the other nodes. router_full is the same testbench at the product size, run by ``make test-product``.
+counts that differ from the other nodes. When a probe fires in a window, the run names it with the edge that
+sampled it and prints the last 48 changes on that node's pins (flits, credits, AXI and APB activity, and the
+levels of sleep request, acknowledge, link-up and the terminal and loopback sleep requests), with the number
+of cycles since the node's last traffic. router_full is the same testbench at the product size, run by
+``make test-product``.
 
 The same window covers the registers that sit outside every clock gate. Probes (``dv/top/group_loads.sv``) are
 bound to the load enable of each of them and must see it low for the whole window:
@@ -366,7 +370,8 @@ Run                                    Checks
                                        SLVERR, every other line must end OKAY, and the timeouts must equal the
                                        packets lost: ``CUT_PACKETS`` plus ``ROUTE_DROPS`` plus the heads lost on
                                        the lanes or in a remote group. At least one packet completed with filler
-                                       flits must reach its destination
+                                       flits must reach its destination. Each timeout prints its line, the cycles
+                                       of issue and SLVERR, and whether the request reached its remote group
 ``hotstall``                           cluster (1, 0) is the hot spot of two routers and of the remote groups,
                                        and its memory takes no request for 7,000 cycles. The terminal link
                                        checker holds the ejection buffer to B = 50 with 16 per class, and the
