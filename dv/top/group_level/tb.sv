@@ -16,9 +16,10 @@ module tb;
   // each, loopback 2, cj_regs 8, cj_regs_counters 1 and 4 for each of the 32 ports, cj_ugal 4
   localparam int QuietLoads = 1 + 8 * 2 + 148 * 2 + 2 + 8 + 1 + 32 * 4 + 4;
 
-  // Defined from time zero, so that no clock or reset edge reaches the nodes before the first reset
+  // Defined from time zero, so that no clock, reset or quiet-window edge reaches the nodes before the first reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic quiet_watch = 1'b0;
   longint cycle;
   longint max_cycles;
   string scenario;
@@ -39,7 +40,6 @@ module tb;
   logic [30:8] sleep_ack[NumRouters];
   logic [30:8] link_up[NumRouters];
   logic [30:8] link_ready[NumRouters];
-  logic quiet_watch;
   int quiet_gate_probes[NumRouters];
   int quiet_sram_probes[NumRouters];
   int quiet_file_probes[NumRouters];
