@@ -253,10 +253,12 @@ module cj_credit_mgr #(
   assign used_o   = used_q;
   assign idle_o   = used_q == '0;
 
-  // Without a draw or credit the counts hold, so only a change of the ready bits or of the
-  // configuration needs an edge. The ready bits without a credit keep the credit input off
-  // the compare, since a credit opens the gate anyway.
-  assign active_o = change || config_change || (live ? ready_plain : '1) != ready_q;
+  // Clock enable. The draw is left out because it settles at the end of the cycle, too late
+  // for a clock gate, so whoever draws must also open the gate in that cycle (the router does
+  // so with the VC allocator's draw_valid_o). The ready bits without a credit keep the credit
+  // input off the compare, since a credit opens the gate anyway.
+  assign active_o = (live ? credit_hit != '0 : used_q != '0) || config_change
+      || (live ? ready_plain : '1) != ready_q;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

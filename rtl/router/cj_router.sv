@@ -57,6 +57,7 @@ module cj_router #(
   logic        [  NumPorts-1:0][   NumVcs-1:0] ready;
   logic        [  NumPorts-1:0][   NumVcs-1:0] draw;
   logic        [  NumPorts-1:0][          1:0] draw_length;
+  logic        [  NumPorts-1:0]                draw_valid;
   logic        [  NumPorts-1:0]                request_port;
   logic        [  NumPorts-1:0]                credit_idle;
   xbar_grant_t [   NumRows-1:0][ NumPorts-1:0] xbar_grant;
@@ -166,6 +167,7 @@ module cj_router #(
       .va_grant_o    (va_grant),
       .draw_o        (draw),
       .draw_length_o (draw_length),
+      .draw_valid_o  (draw_valid),
       .request_port_o(request_port),
       .slice_clk_i   (alloc_clk),
       .slice_active_o(va_active)
@@ -260,7 +262,7 @@ module cj_router #(
         .clk_i       (output_clk[p]),
         .rst_ni      (rst_ni),
         .link_up_i   (link_up_i[p]),
-        .draw_valid_i(draw[p] != '0),
+        .draw_valid_i(draw_valid[p]),
         .flit_i      (column_flit[p]),
         .ready_o     (column_ready[p]),
         .flit_o      (port_flit[p]),
@@ -351,7 +353,7 @@ module cj_router #(
       .sa_active_i    (sa_active),
       .column_active_i(column_active),
       .guard_active_i (guard_active),
-      .credit_active_i(credit_active),
+      .credit_active_i(credit_active | draw_valid),
       .port_active_i  (port_active),
       .status_active_i(status_active),
       .input_clk_o    (input_clk),

@@ -17,6 +17,7 @@ module cj_vc_alloc #(
     output cj_pkg::in_grant_t [NumPorts-1:0]             va_grant_o,
     output logic              [NumPorts-1:0][NumVcs-1:0] draw_o,
     output logic              [NumPorts-1:0][       1:0] draw_length_o,
+    output logic              [NumPorts-1:0]             draw_valid_o,
     output logic              [NumPorts-1:0]             request_port_o,
     input  logic              [NumPorts-1:0]             slice_clk_i,
     output logic              [NumPorts-1:0]             slice_active_o
@@ -216,6 +217,10 @@ module cj_vc_alloc #(
         .valid_o      (grant_valid)
     );
 
+    // An output with any request always grants one, so this is draw_o != '0 without the
+    // arbitration in front of it. The clock gates and the link guard's count take it.
+    assign draw_valid_o[o] = request[o] != '0;
+
     // Credit draw. This sits on the loop through the credit manager's ready register,
     // so the grant only selects from the decoded offer registers.
     always_comb begin
@@ -302,6 +307,8 @@ module cj_vc_alloc #(
     assert property ($onehot0(draw_o[o]) && ((draw_o[o] != '0) == (grant[o] != '0)));
     a_draw_length :
     assert property (draw_o[o] != '0 |-> draw_length_o[o] != '0);
+    a_draw_valid :
+    assert property (draw_valid_o[o] == (draw_o[o] != '0));
     a_draw_needs_ready :
     assert property ((draw_o[o] & ~ready_i[o]) == '0);
 

@@ -67,6 +67,7 @@ module alloc_env #(
   in_grant_t   [NumPorts-1:0]               va_grant;
   logic        [NumPorts-1:0][  NumVcs-1:0] draw;
   logic        [NumPorts-1:0][         1:0] draw_length;
+  logic        [NumPorts-1:0]               draw_valid;
   logic        [NumPorts-1:0]               request_port;
   in_grant_t   [NumPorts-1:0]               sa_grant;
   xbar_grant_t [ NumRows-1:0][NumPorts-1:0] xbar_grant;
@@ -98,6 +99,7 @@ module alloc_env #(
       .va_grant_o    (va_grant),
       .draw_o        (draw),
       .draw_length_o (draw_length),
+      .draw_valid_o  (draw_valid),
       .request_port_o(request_port),
       .slice_clk_i   (slice_clk),
       .slice_active_o(va_active)
@@ -404,6 +406,8 @@ module alloc_env #(
     for (int o = 0; o < NumPorts; o++) begin
       draw_vc_now[o]  = -1;
       draw_len_now[o] = 0;
+      if (draw_valid[o] !== (draw[o] != '0))
+        fail($sformatf("draw_valid[%0d] is %0b with draw %b", o, draw_valid[o], draw[o]));
       if (draw[o] == '0) continue;
       if (!$onehot(draw[o])) begin
         fail($sformatf("draw of output %0d is %b", o, draw[o]));

@@ -20,10 +20,11 @@ module tb;
   logic active;
   logic gated_clk;
 
-  // Clock gate as in the router, so a missing enable shows up as a stale output
+  // Clock gate as in the router, which also opens it for every draw, so a missing enable
+  // shows up as a stale output
   cj_clock_gate u_gate (
       .clk_i    (clk),
-      .en_i     (active || !rst_n),
+      .en_i     (active || draw != '0 || !rst_n),
       .test_en_i(1'b0),
       .clk_o    (gated_clk)
   );
