@@ -183,6 +183,14 @@ module cj_switch_alloc #(
       end
 
       assign winner[k] = request[Input] && (blockers & ~row_avoided) == '0;
+
+      // A member asks for one output only, so its grant needs just that path's state, which
+      // comes from registers. The late bank check then meets a single AND here.
+      logic path_free;
+
+      assign path_free = col_free_i[r][pick_port[Input][PortIndexWidth-1:0]]
+          && !locked[r][pick_port[Input][PortIndexWidth-1:0]];
+      assign head_grant[Input] = winner[k] && path_free;
     end
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
@@ -198,8 +206,7 @@ module cj_switch_alloc #(
         localparam int unsigned Input = r * Subswitch + k;
 
         assign row_request[k] = request[Input] && pick_port[Input] == PortWidth'(o);
-        assign final_grant[r][o][k] = winner[k] && pick_port[Input] == PortWidth'(o)
-            && col_free_i[r][o] && !locked[r][o];
+        assign final_grant[r][o][k] = head_grant[Input] && pick_port[Input] == PortWidth'(o);
         assign body_row[r][o][k] = body_grant[Input] && route[Input][o];
       end
 
@@ -237,16 +244,6 @@ module cj_switch_alloc #(
 
   // Grants to inputs
   for (genvar i = 0; i < NumPorts; i++) begin : g_grant
-    localparam int unsigned Row = i / Subswitch;
-    localparam int unsigned Member = i % Subswitch;
-
-    logic [NumPorts-1:0] by_output;
-
-    for (genvar o = 0; o < NumPorts; o++) begin : g_output
-      assign by_output[o] = final_grant[Row][o][Member];
-    end
-
-    assign head_grant[i] = by_output != '0;
     assign sa_grant_o[i].valid = head_grant[i] || body_grant[i];
     assign sa_grant_o[i].vc = send_i[i].active ? send_i[i].vc : pick_vc[i];
   end
