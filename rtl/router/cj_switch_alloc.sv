@@ -164,7 +164,7 @@ module cj_switch_alloc #(
       logic [Subswitch-1:0] first;
       // Kept as nets of their own, so that abc does not fold the late bank checks into the
       // blocker logic
-      (* keep *) logic [Subswitch-1:0] blockers;
+      (* keep *)logic [Subswitch-1:0] blockers;
 
       assign first = turn[pick_port[Input][PortIndexWidth-1:0]];
       assign row_avoided[k] = avoided[Input];
@@ -184,8 +184,9 @@ module cj_switch_alloc #(
 
       assign winner[k] = request[Input] && (blockers & ~row_avoided) == '0;
 
-      // A member asks for one output only, so its grant needs just that path's state, which
-      // comes from registers. The late bank check then meets a single AND here.
+      // A member asks for one output only, so its grant to the input needs just that path's
+      // state, which comes from registers, and the late bank check meets a single AND here.
+      // The crossbar's per-output grants below are formed on their own for the same reason.
       logic path_free;
 
       assign path_free = col_free_i[r][pick_port[Input][PortIndexWidth-1:0]]
@@ -206,7 +207,8 @@ module cj_switch_alloc #(
         localparam int unsigned Input = r * Subswitch + k;
 
         assign row_request[k] = request[Input] && pick_port[Input] == PortWidth'(o);
-        assign final_grant[r][o][k] = head_grant[Input] && pick_port[Input] == PortWidth'(o);
+        assign final_grant[r][o][k] = winner[k] && pick_port[Input] == PortWidth'(o)
+            && col_free_i[r][o] && !locked[r][o];
         assign body_row[r][o][k] = body_grant[Input] && route[Input][o];
       end
 
@@ -302,6 +304,16 @@ module cj_switch_alloc #(
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_check_input
     localparam int unsigned Row = i / Subswitch;
+    localparam int unsigned Member = i % Subswitch;
+
+    logic [NumPorts-1:0] by_output;
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_output
+      assign by_output[o] = final_grant[Row][o][Member];
+    end
+
+    a_head_grant_matches_path :
+    assert property (head_grant[i] == (by_output != '0));
 
     /* verilator lint_off UNUSEDSIGNAL */  // the pick keeps no out VC or rank to compare
     vc_cand_t picked;
