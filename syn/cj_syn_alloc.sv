@@ -1,7 +1,8 @@
 // Timing slice of cj_router: VC allocation with every output's credit manager, which closes the
 // loop from the ready bits through the output pick and the draw back into the ready bits. The link
 // state and the per-port configuration come from flops in the router (the link guards and cj_regs),
-// so they are registered here too.
+// so they are registered here too. The allocator slices and the credit managers run behind clock
+// gates enabled as in the router, so the enables are timed against the gate's own setup.
 module cj_syn_alloc #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -19,14 +20,15 @@ module cj_syn_alloc #(
     output cj_pkg::in_grant_t [NumPorts-1:0] va_grant_o,
     output logic [NumPorts-1:0] request_port_o,
     output logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] used_o,
-    output logic [NumPorts-1:0] idle_o,
-    output logic [NumPorts-1:0] active_o
+    output logic [NumPorts-1:0] idle_o
 );
 
   logic                [NumPorts-1:0][    NumVcs-1:0]                 ready;
   logic                [NumPorts-1:0][    NumVcs-1:0]                 draw;
   logic                [NumPorts-1:0][           1:0]                 draw_length;
+  logic                [NumPorts-1:0]                                 draw_valid;
   logic                [NumPorts-1:0]                                 slice_active;
+  logic                [NumPorts-1:0]                                 slice_clk;
 
   cj_pkg::link_state_e [NumPorts-1:0]                                 state_q;
   logic                [NumPorts-1:0][CountWidth-1:0]                 depth_q;
@@ -55,18 +57,34 @@ module cj_syn_alloc #(
       .va_grant_o    (va_grant_o),
       .draw_o        (draw),
       .draw_length_o (draw_length),
+      .draw_valid_o  (draw_valid),
       .request_port_o(request_port_o),
-      .slice_clk_i   ({NumPorts{clk_i}}),
+      .slice_clk_i   (slice_clk),
       .slice_active_o(slice_active)
   );
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_output
     logic credit_active;
+    logic output_clk;
+
+    cj_clock_gate u_alloc_gate (
+        .clk_i    (clk_i),
+        .en_i     (slice_active[p] || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (slice_clk[p])
+    );
+
+    cj_clock_gate u_output_gate (
+        .clk_i    (clk_i),
+        .en_i     (credit_active || draw_valid[p] || !rst_ni),
+        .test_en_i(1'b0),
+        .clk_o    (output_clk)
+    );
 
     cj_credit_mgr #(
         .Cfg(Cfg)
     ) u_credit_mgr (
-        .clk_i        (clk_i),
+        .clk_i        (output_clk),
         .rst_ni       (rst_ni),
         .state_i      (state_q[p]),
         .depth_i      (depth_q[p]),
@@ -79,8 +97,6 @@ module cj_syn_alloc #(
         .idle_o       (idle_o[p]),
         .active_o     (credit_active)
     );
-
-    assign active_o[p] = credit_active || slice_active[p];
   end
 
 endmodule
