@@ -95,6 +95,13 @@ same unit with the link always up. Counts are kept only in the ``LinkUp`` state 
 `Link restart`_). The counters and the ready bits load only on a draw, a credit or a change of the ready
 bits or the configuration, so an idle output keeps its clock gate closed.
 
+The draw itself is settled at the very end of the cycle, after the output pick, which is too late for a
+clock gate's enable. So the credit manager's ``active_o`` leaves the draw out, and the VC allocator gives
+every output a ``draw_valid_o`` flag taken from its requests ahead of the arbitration. An output with any
+request always grants one, so the flag equals ``draw_o != 0``. The router opens the output's gate with it and
+the link guard counts committed packets with it. A testbench that gates the credit manager on its own must
+open the gate for every draw as well.
+
 The reservation is one whole packet per VC, where the requirements give one flit, because a cut-through head
 needs room for its whole packet before it leaves. With one reserved flit a VC would wait for pool space held
 by packets of lower-ranked VCs, which brings back a cyclic dependency. The first build used wormhole switching
@@ -306,6 +313,12 @@ response behind it at the input stage (the case of the design review where two t
 for full target tables in front of the responses that would free them). The router folds the registered VC
 grant into the head's allocated flag toward the switch allocator, so a granted head that lost its speculative
 chance is picked as a normal request in the next cycle.
+
+The bank-avoid flags of the input ports depend on the flit on the receive pins, so they are the last inputs
+of the switch grant to settle. The row arbitration is worked out from the registered picks first, and the
+avoid flags only mask the winners at the end. Every head asks for one output, so the grant to the input is
+its row win ANDed with the column room and lock of that one path, which come from registers. The crossbar
+grant of each (row, output) is formed in parallel from the same row win and that output's path state.
 
 The tail and the next head of an input go on consecutive cycles. The head's pick is made while the tail is
 still being sent, and the final grant only checks that the input has closed its packet, which it learns from
@@ -819,3 +832,80 @@ allocator through one OR2x2 at 497 ps (an INVx1 at 942 ps in the run before, whi
 and the time base register reaches the 64 input and output ports through one INVx1 with 257 loads at
 1,082 ps, which leaves the sleep request with only +219 ps. By the same estimate no failing kind would
 pass with those nets buffered, so the failures are logic depth.
+
+Allocation timing
+~~~~~~~~~~~~~~~~~
+
+Several allocator outputs follow their inputs in the same cycle, so a unit timed alone gives those
+pass-throughs only 520 ps. Their sources and sinks are flops in other units, though, and what counts is the
+whole path. We time it in two slices with the real logic on both sides. ``cj_syn_alloc`` closes the loop
+from the credit managers' ready bits through the VC output pick and the draw back into the counters, with
+every allocator slice and credit manager behind a clock gate enabled as in the router. ``cj_syn_switch``
+puts both allocators between one row of real input ports (ports 8 to 11) and one real output (its crossbar
+column, credit manager, link guard and output port, port 8), again behind the router's gates. The rest of the
+router is stood in for by flops, which is what drives and samples these signals in the router.
+
+The late signals and where they come from:
+
+========================  ============================  ===================================================
+Signal                    Source                        Sink in the same cycle
+========================  ============================  ===================================================
+``avoid_valid_i``,        bellow of the input port,     switch grant into the input port (list pop, epoch
+``avoid_bank_i``          from the receive pins         count, read registers) and crossbar grant
+``va_grant_i``            VC grant register             switch grant
+``send_i``                input port packet register    switch grant (body flits)
+``cand_i``                input list window             ``request_port_o``, the busy flag of the output port,
+                                                        its idle timer and its clock gate
+``draw_o``                VC output pick                credit counters and ready bits
+``draw_valid_o``          VC requests                   output clock gate, link guard count
+========================  ============================  ===================================================
+
+The credit manager's enable used to contain the draw, which comes from the end of the output pick, so in
+``cj_syn_alloc`` it reached the clock gate's enable 2,397 ps into the cycle. The gate (ICGx1, slow corner)
+needs 53 ps of setup at these slews, which left about 110 ps after the OR in cj_power_mgr. With the draw left
+out and ``draw_valid_o`` opening the gate instead, the enable arrives at 1,570 ps with +981 ps of slack.
+
+The switch grant used to be formed per output and then ORed over all 32 outputs for each input, so the bank
+flags passed that OR. Now the grant to the input is taken from the path of the one output that the head
+asks for, and the crossbar grants are formed beside it.
+
+============================================  =====================  ==========  =========
+Path                                          Run                    Before      After
+============================================  =====================  ==========  =========
+``avoid_bank_i`` to ``sa_grant_o``            cj_switch_alloc alone  -140 ps     +3 ps
+``avoid_valid_i`` to ``sa_grant_o``           cj_switch_alloc alone  -112 ps     +21 ps
+``avoid_bank_i`` to ``xbar_grant_o``          cj_switch_alloc alone  -96 ps      -5 ps
+``va_grant_i`` to ``sa_grant_o``              cj_switch_alloc alone  -248 ps     -135 ps
+``send_i`` to ``sa_grant_o``                  cj_switch_alloc alone  -193 ps     -120 ps
+``va_grant_i`` to ``xbar_grant_o``            cj_switch_alloc alone  -228 ps     -202 ps
+``cand_i`` to ``request_port_o``              cj_vc_alloc alone      -174 ps     unchanged
+``draw_i`` to ``active_o``                    cj_credit_mgr alone    -61 ps      no path
+``state_i`` to ``active_o``                   cj_credit_mgr alone    -195 ps     -146 ps
+credit manager enable at the output gate      cj_syn_alloc           about +110  +981 ps
+ready bits to draw to counters (worst flop)   cj_syn_alloc           +118 ps     +72 ps
+============================================  =====================  ==========  =========
+
+In ``cj_syn_switch`` on the RTL before these changes, every failing endpoint (80 of 60,437, worst -70 ps)
+starts at the receive pins and runs through the bank-avoid flags of the bellow:
+
+=========================================================================  ==========
+Path in cj_syn_switch, RTL before the changes                              Slack
+=========================================================================  ==========
+avoid flags, tail in progress, path hint, switch input pick registers      -70 ps
+avoid flags, crossbar grant, packet numbers of cj_xbar_output              -63 ps
+avoid flags, switch grant, epoch count of the input port                   +8 ps
+VC output pick, draw, credit manager enable, output clock gate             +119 ps
+``cand_i``, ``request_port_o``, busy flag, idle timer                      +1,060 ps
+=========================================================================  ==========
+
+The switch grant now passes about 140 ps less logic after the avoid flags and the crossbar grant about
+90 ps less (the unit figures above). The first path is not shortened by these changes, because the path
+hint that the picks read (``path_open``) still waits for the avoid flag of the body flit in progress.
+``request_port_o`` misses its unit budget but has more than a nanosecond to spare between the input lists
+and the idle timer, so it was left as it is.
+
+The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
+SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at
+``active_o`` plus the OR and the gate's setup, because the earlier slice had no gates. The worst flop of the
+loop moved from the VC offer registers to the pool counts of the credit manager, whose logic did not change,
+because abc mapped the module differently.
