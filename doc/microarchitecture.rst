@@ -885,24 +885,23 @@ credit manager enable at the output gate      cj_syn_alloc           about +110 
 ready bits to draw to counters (worst flop)   cj_syn_alloc           +118 ps     +72 ps
 ============================================  =====================  ==========  =========
 
-In ``cj_syn_switch`` on the RTL before these changes, every failing endpoint (80 of 60,437, worst -70 ps)
-starts at the receive pins and runs through the bank-avoid flags of the bellow:
+In ``cj_syn_switch`` every failing endpoint starts at the receive pins and runs through the bank-avoid
+flags of the bellow. Before these changes 80 of 60,437 endpoints failed (worst -70 ps), after them 40
+(worst -14 ps):
 
-=========================================================================  ==========
-Path in cj_syn_switch, RTL before the changes                              Slack
-=========================================================================  ==========
-avoid flags, tail in progress, path hint, switch input pick registers      -70 ps
-avoid flags, crossbar grant, packet numbers of cj_xbar_output              -63 ps
-avoid flags, switch grant, epoch count of the input port                   +8 ps
-VC output pick, draw, credit manager enable, output clock gate             +119 ps
-``cand_i``, ``request_port_o``, busy flag, idle timer                      +1,060 ps
-=========================================================================  ==========
+=========================================================================  ==========  ==========
+Path in cj_syn_switch                                                      Before      After
+=========================================================================  ==========  ==========
+avoid flags, tail in progress, path hint, switch input pick registers      -70 ps      -14 ps
+avoid flags, crossbar grant, packet numbers of cj_xbar_output              -63 ps      +34 ps
+avoid flags, switch grant, epoch count of the input port                   +8 ps       +196 ps
+VC output pick, draw, credit manager enable, output clock gate             +119 ps     +882 ps
+``cand_i``, ``request_port_o``, busy flag, idle timer                      +1,060 ps   +1,065 ps
+=========================================================================  ==========  ==========
 
-The switch grant now passes about 140 ps less logic after the avoid flags and the crossbar grant about
-90 ps less (the unit figures above). The first path is not shortened by these changes, because the path
-hint that the picks read (``path_open``) still waits for the avoid flag of the body flit in progress.
-``request_port_o`` misses its unit budget but has more than a nanosecond to spare between the input lists
-and the idle timer, so it was left as it is.
+The first path is left because the path hint that the picks read (``path_open``) still waits for the
+avoid flag of the body flit in progress. ``request_port_o`` misses its unit budget but has more than a
+nanosecond to spare between the input lists and the idle timer, so it was left as it is.
 
 The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
 SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at
