@@ -899,9 +899,11 @@ VC output pick, draw, credit manager enable, output clock gate             +119 
 ``cand_i``, ``request_port_o``, busy flag, idle timer                      +1,060 ps   +1,065 ps
 =========================================================================  ==========  ==========
 
-The first path is left because the path hint that the picks read (``path_open``) still waits for the
-avoid flag of the body flit in progress. ``request_port_o`` misses its unit budget but has more than a
-nanosecond to spare between the input lists and the idle timer, so it was left as it is.
+The -14 ps of the first path came from the path hint that the picks read (``path_open``), which waited
+for the avoid flag of the body flit in progress. The hint now assumes that a tail that is present leaves,
+and if its bank holds it back the final grant sees the lock and the pick behind it loses one cycle. This
+last change has not been timed in the slice yet. ``request_port_o`` misses its unit budget but has more
+than a nanosecond to spare between the input lists and the idle timer, so it was left as it is.
 
 The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
 SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at

@@ -53,7 +53,7 @@ module cj_switch_alloc #(
   for (genvar i = 0; i < NumPorts; i++) begin : g_send
     logic [PortWidth-1:0] route_q;
     logic                 body_avoided;
-    logic                 tail_now;
+    logic                 tail_ready;
 
     // The output of the packet is kept from its head grant, which is the only time the
     // input port and this unit agree on it without a lookup
@@ -67,12 +67,16 @@ module cj_switch_alloc #(
 
     assign body_avoided  = avoid_valid_i[i] && avoid_bank_i[i] == send_i[i].flit_bank;
     assign body_grant[i] = send_i[i].active && send_i[i].flit_valid && !body_avoided;
-    assign tail_now      = body_grant[i] && send_i[i].flit_tail;
+
+    // The path hint for the picks assumes a tail that is present leaves now. Its bank check
+    // comes from the receive pins and would reach the pick registers too late. When the tail
+    // is held back after all, the final grant sees the lock and the pick behind it loses once.
+    assign tail_ready    = send_i[i].active && send_i[i].flit_valid && send_i[i].flit_tail;
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
       assign route[i][o]   = route_q == PortWidth'(o);
       assign holding[i][o] = send_i[i].active && route[i][o];
-      assign keeps[i][o]   = holding[i][o] && !tail_now;
+      assign keeps[i][o]   = holding[i][o] && !tail_ready;
     end
   end
 
