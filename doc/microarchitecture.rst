@@ -901,8 +901,9 @@ VC output pick, draw, credit manager enable, output clock gate             +119 
 
 The -14 ps of the first path came from the path hint that the picks read (``path_open``), which waited
 for the avoid flag of the body flit in progress. The hint now assumes that a tail that is present leaves,
-and if its bank holds it back the final grant sees the lock and the pick behind it loses one cycle. This
-last change has not been timed in the slice yet. ``request_port_o`` misses its unit budget but has more
+and if its bank holds it back the final grant sees the lock and the pick behind it loses one cycle. In
+cj_switch_alloc alone the logic from the avoid flags to the pick registers went from 1,240 ps to 855 ps
+with it (an OpenSTA query on the repaired netlist), but the slice has not been run again. ``request_port_o`` misses its unit budget but has more
 than a nanosecond to spare between the input lists and the idle timer, so it was left as it is.
 
 The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
