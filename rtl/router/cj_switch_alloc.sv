@@ -53,7 +53,7 @@ module cj_switch_alloc #(
   for (genvar i = 0; i < NumPorts; i++) begin : g_send
     logic [PortWidth-1:0] route_q;
     logic                 body_avoided;
-    logic                 tail_now;
+    logic                 tail_ready;
 
     // The output of the packet is kept from its head grant, which is the only time the
     // input port and this unit agree on it without a lookup
@@ -67,12 +67,16 @@ module cj_switch_alloc #(
 
     assign body_avoided  = avoid_valid_i[i] && avoid_bank_i[i] == send_i[i].flit_bank;
     assign body_grant[i] = send_i[i].active && send_i[i].flit_valid && !body_avoided;
-    assign tail_now      = body_grant[i] && send_i[i].flit_tail;
+
+    // The path hint for the picks assumes a tail that is present leaves now. Its bank check
+    // comes from the receive pins and would reach the pick registers too late. When the tail
+    // is held back after all, the final grant sees the lock and the pick behind it loses once.
+    assign tail_ready    = send_i[i].active && send_i[i].flit_valid && send_i[i].flit_tail;
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
       assign route[i][o]   = route_q == PortWidth'(o);
       assign holding[i][o] = send_i[i].active && route[i][o];
-      assign keeps[i][o]   = holding[i][o] && !tail_now;
+      assign keeps[i][o]   = holding[i][o] && !tail_ready;
     end
   end
 
@@ -164,7 +168,7 @@ module cj_switch_alloc #(
       logic [Subswitch-1:0] first;
       // Kept as nets of their own, so that abc does not fold the late bank checks into the
       // blocker logic
-      (* keep *) logic [Subswitch-1:0] blockers;
+      (* keep *)logic [Subswitch-1:0] blockers;
 
       assign first = turn[pick_port[Input][PortIndexWidth-1:0]];
       assign row_avoided[k] = avoided[Input];
@@ -183,6 +187,15 @@ module cj_switch_alloc #(
       end
 
       assign winner[k] = request[Input] && (blockers & ~row_avoided) == '0;
+
+      // A member asks for one output only, so its grant to the input needs just that path's
+      // state, which comes from registers, and the late bank check meets a single AND here.
+      // The crossbar's per-output grants below are formed on their own for the same reason.
+      logic path_free;
+
+      assign path_free = col_free_i[r][pick_port[Input][PortIndexWidth-1:0]]
+          && !locked[r][pick_port[Input][PortIndexWidth-1:0]];
+      assign head_grant[Input] = winner[k] && path_free;
     end
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_output
@@ -237,16 +250,6 @@ module cj_switch_alloc #(
 
   // Grants to inputs
   for (genvar i = 0; i < NumPorts; i++) begin : g_grant
-    localparam int unsigned Row = i / Subswitch;
-    localparam int unsigned Member = i % Subswitch;
-
-    logic [NumPorts-1:0] by_output;
-
-    for (genvar o = 0; o < NumPorts; o++) begin : g_output
-      assign by_output[o] = final_grant[Row][o][Member];
-    end
-
-    assign head_grant[i] = by_output != '0;
     assign sa_grant_o[i].valid = head_grant[i] || body_grant[i];
     assign sa_grant_o[i].vc = send_i[i].active ? send_i[i].vc : pick_vc[i];
   end
@@ -305,6 +308,16 @@ module cj_switch_alloc #(
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_check_input
     localparam int unsigned Row = i / Subswitch;
+    localparam int unsigned Member = i % Subswitch;
+
+    logic [NumPorts-1:0] by_output;
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_output
+      assign by_output[o] = final_grant[Row][o][Member];
+    end
+
+    a_head_grant_matches_path :
+    assert property (head_grant[i] == (by_output != '0));
 
     /* verilator lint_off UNUSEDSIGNAL */  // the pick keeps no out VC or rank to compare
     vc_cand_t picked;
