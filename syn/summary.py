@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Print the repair counts, worst and total negative slack and the worst paths of a make synth run."""
+import os
 import re
 import sys
 from collections import OrderedDict
@@ -7,6 +8,9 @@ from pathlib import Path
 
 SECTIONS = ("repair", "unclocked", "wns", "tns", "counts", "kinds", "paths", "through", "end")
 SHOWN_PAIRS = 20
+SHOWN_KINDS = 30
+SHOWN_JOINS = 10
+SLEW_LIMIT = 320
 
 
 def fail(message):
@@ -68,11 +72,32 @@ def kinds_of(lines):
     return kinds
 
 
-def module_of(point, kind):
-    """Port bus, or module instance holding a register, with indices starred."""
-    if "port" in kind:
-        return "pin " + re.sub(r"\[\d+\]", "", point)
-    return re.sub(r"\[\d+\]", "[*]", "/".join(point.split("/")[:-1])) or "(top)"
+def read_instances(out):
+    """Child instances of every module, by instance name."""
+    instances = {}
+    path = out / "instances.txt"
+    if not path.is_file():
+        fail(f"{path} missing")
+    for line in path.read_text().splitlines():
+        module, child, name = line.split()
+        instances.setdefault(module, {})[name] = child
+    return instances
+
+
+def place_of(point, description, top, instances):
+    """Module that holds a start or end point, its instance path with indices starred, and the pin."""
+    if "port" in description:
+        return top, "", re.sub(r"\[\d+\]", "", point)
+    module, walked = top, []
+    parts = point.replace("\\", "").split("/")
+    for part in parts:
+        child = instances.get(module, {}).get(part)
+        if child is None:
+            break
+        module = child
+        walked.append(part)
+    pin = "/".join(parts[len(walked):])
+    return module, re.sub(r"\[\d+\]", "[*]", "/".join(walked)), re.sub(r"\[\d+\]", "[*]", pin)
 
 
 def joined(lines):
@@ -86,7 +111,7 @@ def joined(lines):
     return result
 
 
-def paths_of(lines):
+def paths_of(lines, top, instances):
     paths = []
     current = None
     kind = None
@@ -102,7 +127,7 @@ def paths_of(lines):
         if m:
             if kind is None:
                 fail(f"path from {m.group(1)} without its endpoint kind")
-            current = {"kind": kind, "start": module_of(m.group(1), m.group(2)), "lines": [line]}
+            current = {"kind": kind, "start": place_of(m.group(1), m.group(2), top, instances), "lines": [line]}
             paths.append(current)
             kind = None
             continue
@@ -111,7 +136,7 @@ def paths_of(lines):
         current["lines"].append(line)
         m = re.match(r"^Endpoint: (\S+) \((.*)\)", text)
         if m:
-            current["end"] = module_of(m.group(1), m.group(2))
+            current["end"] = place_of(m.group(1), m.group(2), top, instances)
         m = re.match(r"^(-?\d+(?:\.\d+)?)\s+slack \((VIOLATED|MET)\)", text)
         if m:
             current["slack"] = float(m.group(1))
@@ -120,8 +145,50 @@ def paths_of(lines):
         fail(f"no path reported to {kind}")
     for path in paths:
         if "end" not in path or "slack" not in path:
-            fail(f"unparsed path from {path['start']}")
+            fail(f"unparsed path from {path['start'][1]}/{path['start'][2]}")
     return paths
+
+
+def join_lines(out):
+    """Nets of parent modules that join child instances, before and after the parent's repair."""
+    path = out / "joins.txt"
+    if not path.is_file():
+        fail(f"{path} missing")
+    stages = {"before": [], "after": []}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 7 or fields[0] not in stages:
+            fail(f"unparsed line in {path}: {line}")
+        stage, module, count, loads, slew, net, driver = fields
+        stages[stage].append((float(slew), int(loads), int(count), module, net, driver))
+    lines = []
+    for stage, nets in stages.items():
+        flat = sum(net[2] for net in nets)
+        slow = sum(net[2] for net in nets if net[0] > SLEW_LIMIT)
+        widest = max(nets, key=lambda net: net[1], default=None)
+        lines.append(f"{flat} nets join child instances {stage} their parent's repair, {slow} of them slower than "
+                     f"{SLEW_LIMIT} ps" + (f", largest fanout {widest[1]} ({widest[3]} {widest[4]})" if widest else ""))
+        for slew, loads, count, module, net, driver in sorted(nets, reverse=True)[:SHOWN_JOINS]:
+            lines.append(f"  {slew:6.0f} ps {loads:5d} loads  {module} {net} from {driver} ({count} instances)")
+    return lines
+
+
+def write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs):
+    text = [f"# {top} at 2,604 ps, slow corner", "",
+            f"WNS {wns:.0f} ps, TNS {tns:.0f} ps, {failing} of {endpoints} endpoints failing, "
+            f"{repair['cells'][1]} cells after repair.", "",
+            f"## The {min(SHOWN_KINDS, len(paths))} worst endpoint kinds", "",
+            "| Slack (ps) | Failing | Endpoint kind | Start module | End module | Start point |",
+            "|---:|---:|---|---|---|---|"]
+    for path in paths[:SHOWN_KINDS]:
+        start = "/".join(filter(None, path["start"][1:]))
+        text.append(f"| {path['slack']:.0f} | {kinds[path['kind']][1]} | `{path['kind']}` | {path['start'][0]} | "
+                    f"{path['end'][0]} | `{start}` |")
+    text += ["", f"## The {len(paths)} worst kinds by start and end module", "",
+             "| Worst slack (ps) | Failing | Kinds | Start module | End module |", "|---:|---:|---:|---|---|"]
+    for (start, end), pair in sorted(pairs.items(), key=lambda item: item[1]["slack"]):
+        text.append(f"| {pair['slack']:.0f} | {pair['failing']} | {pair['kinds']} | {start} | {end} |")
+    (out / "summary.md").write_text("\n".join(text) + "\n")
 
 
 def main(out):
@@ -150,7 +217,8 @@ def main(out):
     kinds = kinds_of(found["kinds"])
     if sum(count for _, count in kinds.values()) != failing:
         fail("the failing counts of the endpoint kinds do not add up to OpenSTA's count")
-    paths = paths_of(found["paths"])
+    top = os.environ.get("SYN_TOP", "cj_dfr")
+    paths = paths_of(found["paths"], top, read_instances(out))
     if not paths:
         fail("no timed path in the paths section")
 
@@ -164,16 +232,27 @@ def main(out):
     print(f"{failing} of {endpoints} timing endpoints fail, in {sum(1 for _, n in kinds.values() if n)} of "
           f"{len(kinds)} register and port kinds (a kind is one register or bus, every bit and index counted)")
 
-    # Worst path of each reported kind, grouped by the modules it starts and ends in
+    # The worst kinds, then the same kinds grouped by the modules where their worst paths start and end
+    lines = [f"{len(paths)} worst endpoint kinds (worst slack in ps, failing endpoints, start and end module)"]
+    for path in paths[:SHOWN_KINDS]:
+        lines.append(f"  {path['slack']:7.0f} {kinds[path['kind']][1]:6d}  {path['kind']}  "
+                     f"{path['start'][0]} -> {path['end'][0]}")
     pairs = {}
     for path in paths:
-        key = (path["start"], path["end"])
-        slack, count, kinds_failing = pairs.get(key, (path["slack"], 0, 0))
-        pairs[key] = (min(slack, path["slack"]), count + kinds[path["kind"]][1], kinds_failing + 1)
-    print(f"\nworst paths by start and end module, from the {len(paths)} worst kinds "
-          "(worst slack, failing endpoints of those kinds)")
-    for (start, end), (slack, count, _) in sorted(pairs.items(), key=lambda item: item[1][0])[:SHOWN_PAIRS]:
-        print(f"  {slack:7.0f}  {start} -> {end}  ({count})")
+        key = (path["start"][0], path["end"][0])
+        if key not in pairs:
+            pairs[key] = {"slack": path["slack"], "failing": 0, "kinds": 0, "worst": path}
+        pairs[key]["failing"] += kinds[path["kind"]][1]
+        pairs[key]["kinds"] += 1
+    lines.append(f"\nthe {len(paths)} worst kinds by start and end module (worst slack, failing endpoints, kinds, "
+                 "worst path's start and end pins)")
+    for (start, end), pair in sorted(pairs.items(), key=lambda item: item[1]["slack"])[:SHOWN_PAIRS]:
+        worst = pair["worst"]
+        lines.append(f"  {pair['slack']:7.0f} {pair['failing']:6d} {pair['kinds']:3d}  {start} -> {end}  "
+                     f"({'/'.join(filter(None, worst['start'][1:]))} -> {'/'.join(filter(None, worst['end'][1:]))})")
+    print("\n" + "\n".join(lines))
+    print("\n" + "\n".join(join_lines(out)))
+    write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs)
 
     through = []
     for line in found["through"]:

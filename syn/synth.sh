@@ -5,7 +5,7 @@ out=${1:?usage: synth.sh build-folder}
 here=$(cd "$(dirname "$0")" && pwd)
 export TMPDIR=/tmp
 
-for tool in yosys openroad python3; do
+for tool in yosys openroad sta python3; do
   command -v $tool > /dev/null || { echo "synth: $tool not found"; exit 1; }
 done
 platform=${FLOW_HOME:?synth: FLOW_HOME not set}/platforms/asap7
@@ -33,20 +33,38 @@ export SYN_CELL_LIBS=$cells SYN_MACRO_LIBS=$macros SYN_OUT=$out
 export SYN_SEQ_LIB=$(ls "$out"/lib/asap7sc7p5t_SEQ_RVT_SS_*.lib)
 export SYN_KOGGE_STONE=$FLOW_HOME/platforms/common/lcu_kogge_stone.v
 
-# Elaborate with hierarchy, then merge the per-instance copies read_slang makes. SYN_TIMING_ONLY=1
-# times the netlist of an earlier run again.
+# Mapped and repaired modules are kept by the hash of their text, so a later run, or another top in
+# the same build folder, redoes only the modules that changed
+export SYN_CACHE=${SYN_CACHE:-$(dirname "$out")/synth_cache}
+
+# Every step logs its wall time and peak memory. The module runs are parallel, so modules.py adds
+# up their memory itself.
+step() {
+  local name=$1
+  shift
+  /usr/bin/time -f "$name %e s %M kB" -a -o "$out/times.txt" "$@"
+}
+
+# Elaborate with hierarchy, merge the per-instance copies read_slang makes, and map each distinct
+# module in its own Yosys run. SYN_TIMING_ONLY=1 repairs and times the netlist of an earlier run again.
+top=${SYN_TOP:-cj_dfr}
 if [ "${SYN_TIMING_ONLY:-0}" != 1 ]; then
-  echo "synth: elaborating ${SYN_TOP:-cj_dfr}"
-  yosys -q -l "$out/elab.log" -c "$here/elab.tcl" > /dev/null
+  rm -f "$out/times.txt"
+  echo "synth: elaborating $top"
+  step elab yosys -q -l "$out/elab.log" -c "$here/elab.tcl" > /dev/null
   python3 "$here/dedup.py" "$out/elab.il" "$out/dedup.il" | tee "$out/dedup.log"
 
   echo "synth: mapping to ASAP7 cells"
-  yosys -q -l "$out/synth.log" -c "$here/synth.tcl" > /dev/null
+  step map python3 "$here/modules.py" map "$out"
 fi
-[ -s "$out/${SYN_TOP:-cj_dfr}.v" ] || { echo "synth: no netlist in $out"; exit 1; }
+[ -s "$out/$top.v" ] || { echo "synth: no netlist in $out"; exit 1; }
 
-echo "synth: buffering with repair_design and timing at the slow corner"
+# Each module is buffered with its children as cells, then the whole hierarchy is timed in OpenSTA
+echo "synth: buffering each module with repair_design"
+step repair python3 "$here/modules.py" repair "$out"
+
+echo "synth: timing at the slow corner"
 rm -f "$out/timing.rpt"
-openroad -no_init -no_splash -exit "$here/timing.tcl" > "$out/timing.log" 2>&1 || { tail -20 "$out/timing.log"; exit 1; }
+step timing sta -no_init -no_splash -exit "$here/timing.tcl" > "$out/timing.log" 2>&1 || { tail -20 "$out/timing.log"; exit 1; }
 
 python3 "$here/summary.py" "$out"

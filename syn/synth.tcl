@@ -12,7 +12,7 @@ foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
   lappend dont_use -dont_use $pattern
 }
 
-read_rtlil $out/dedup.il
+read_rtlil $::env(SYN_INPUT)
 hierarchy -check -top $top
 
 # Generic synthesis without flattening

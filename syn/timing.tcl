@@ -1,51 +1,43 @@
 set out $::env(SYN_OUT)
 set here [file dirname [info script]]
 set top [expr {[info exists ::env(SYN_TOP)] ? $::env(SYN_TOP) : "cj_dfr"}]
-set platform $::env(FLOW_HOME)/platforms/asap7
 
 # The first Liberty file read sets the units of the SDC. The cells are in ps and fF and the
 # macros in ns and pF, so the cells go first.
-source $platform/liberty_suppressions.tcl
-read_lef $platform/lef/asap7_tech_1x_201209.lef
-read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lib $::env(SYN_CELL_LIBS) {
+foreach lib [concat $::env(SYN_CELL_LIBS) $::env(SYN_MACRO_LIBS)] {
   read_liberty $lib
 }
-foreach lib $::env(SYN_MACRO_LIBS) {
-  read_lef $platform/lef/[file rootname [file tail $lib]].lef
-  read_liberty $lib
-}
-read_verilog $out/$top.v
+set link_make_black_boxes 0
+read_verilog $out/$top.repaired.v
 link_design $top
 read_sdc $here/cj_dfr.sdc
-source $platform/setRC.tcl
 
 # Data pins only before placement, so recovery and removal at the asynchronous resets are left out
 set sta_recovery_removal_checks_enabled 0
 
-proc design_counts {} {
-  return [list [sta::network_leaf_instance_count] [expr {round([rsz::design_area] * 1e12)}] \
-    [sta::max_slew_violation_count] [sta::max_capacitance_violation_count]]
+# Cells, area and violations before repair are the sums of the module runs. After repair the cells
+# are counted again here, and a count that differs from the sum means the netlist was put together
+# wrongly.
+set repaired [dict create]
+set file [open $out/repair_counts.txt]
+foreach line [split [string trim [read $file]] "\n"] {
+  dict set repaired [lindex $line 0] [lrange $line 1 2]
 }
-
-# Buffering and sizing with the flow's settings: one tie cell per load, then repair_design
-# against the slew and capacitance limits (the cells set no fanout limit). Nothing is placed, so
-# wires have no length and the wire RC does not enter the figures. Without placement plain
-# repair_design only resizes and leaves slew violations, so we use its pre-placement mode, which
-# buffers by gain.
-set before [design_counts]
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-repair_tie_fanout -separation 0 [get_lib_pins */TIELOx1_ASAP7_75t_R/L]
-repair_tie_fanout -separation 0 [get_lib_pins */TIEHIx1_ASAP7_75t_R/H]
-repair_design -pre_placement
-write_verilog $out/$top.repaired.v
+close $file
+set cells [sta::network_leaf_instance_count]
+if {$cells != [lindex [dict get $repaired cells] 1]} {
+  error "netlist has $cells cells, the module runs [lindex [dict get $repaired cells] 1]"
+}
+dict set repaired slew_violations [list [lindex [dict get $repaired slew_violations] 0] \
+  [sta::max_slew_violation_count]]
+dict set repaired cap_violations [list [lindex [dict get $repaired cap_violations] 0] \
+  [sta::max_capacitance_violation_count]]
 
 set report $out/timing.rpt
 set file [open $report w]
 puts $file "== repair"
-foreach name {cells area_um2 slew_violations cap_violations} count_before $before \
-  count_after [design_counts] {
-  puts $file "$name $count_before $count_after"
+foreach name {cells area_um2 slew_violations cap_violations} {
+  puts $file "$name [join [dict get $repaired $name]]"
 }
 puts $file "== unclocked"
 close $file
