@@ -799,6 +799,12 @@ Every build, run, lint and elaboration job writes its wall and CPU time beside i
 on that file with flock, for checkouts that share a machine.
 
 ``make synth`` maps cj_dfr, or ``SYN_TOP`` from ``SYN_FILES``, to the ASAP7 cells and memory macros of the
-OpenROAD flow's platform with Yosys, buffers and sizes the netlist with OpenROAD's ``repair_design`` and times
-it with OpenSTA at the slow corner against the 2,604 ps clock. ``syn/slices.f`` adds timing slices that join
-units across a path the units alone cannot time. It runs outside CI.
+OpenROAD flow's platform with Yosys, one distinct module per run, buffers and sizes every module with
+OpenROAD's ``repair_design`` (its children read as timing models, so the nets that join them are buffered
+too) and times the joined hierarchy with OpenSTA at the slow corner against the 2,604 ps clock. Module
+netlists and repairs are cached by content in ``SYN_CACHE``, so a run after an RTL change maps and repairs
+only the changed modules and their parents. ``syn/slices.f`` adds timing slices that join units across a path
+the units alone cannot time. The summary fails when a report, a section, a count or the list of joining nets
+is missing, and the timing step fails when the joined netlist has another cell count than the module runs.
+A run of more than about 400,000 cells needs more than 4 GB in its OpenSTA step, so on a shared machine it is
+started under ``flock`` on a common lock file. It runs outside CI.

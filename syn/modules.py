@@ -56,9 +56,19 @@ def resident_mb(pid):
 def run_jobs(jobs, workers, memory_mb, finish):
     """Runs {name: (command, env, folder, estimate_mb, depends)}, calls finish(name, seconds, peak_mb).
 
-    A job starts once the jobs it depends on are done, the largest ready one first, while the running
-    jobs' memory estimates fit the budget. One job always runs, however large.
+    A job starts once the jobs it depends on are done, while the running jobs' memory estimates fit the
+    budget. One job always runs, however large. Of the ready jobs, the one with the largest job above
+    it goes first, so a small child does not hold back a large parent.
     """
+    rank = {name: job[3] for name, job in jobs.items()}
+    changed = True
+    while changed:
+        changed = False
+        for name, job in jobs.items():
+            for child in job[4]:
+                if rank[child] < rank[name]:
+                    rank[child] = rank[name]
+                    changed = True
     waiting = dict(jobs)
     running = {}
     done = {}
@@ -67,7 +77,7 @@ def run_jobs(jobs, workers, memory_mb, finish):
     started = time.time()
     while waiting or running:
         ready = sorted((name for name, job in waiting.items() if all(d in done for d in job[4])),
-                       key=lambda name: -waiting[name][3])
+                       key=lambda name: (-rank[name], -waiting[name][3]))
         for name in ready:
             command, env, folder, estimate, _ = waiting[name]
             in_use = sum(job[3] for job in running.values())

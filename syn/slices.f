@@ -3,3 +3,4 @@ syn/cj_syn_counters.sv
 syn/cj_syn_progressive.sv
 syn/cj_syn_alloc.sv
 syn/cj_syn_drain.sv
+syn/cj_syn_inject.sv

@@ -63,8 +63,11 @@ fi
 echo "synth: buffering each module with repair_design"
 step repair python3 "$here/modules.py" repair "$out"
 
+# SYN_LOCK=<file> makes the OpenSTA step wait on that file with flock, for machines that share memory
 echo "synth: timing at the slow corner"
 rm -f "$out/timing.rpt"
-step timing sta -no_init -no_splash -exit "$here/timing.tcl" > "$out/timing.log" 2>&1 || { tail -20 "$out/timing.log"; exit 1; }
+lock=()
+[ -n "${SYN_LOCK:-}" ] && lock=(flock "$SYN_LOCK")
+step timing "${lock[@]}" sta -no_init -no_splash -exit "$here/timing.tcl" > "$out/timing.log" 2>&1 || { tail -20 "$out/timing.log"; exit 1; }
 
 python3 "$here/summary.py" "$out"
