@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Maps and repairs each distinct module of a hierarchical design on its own, in parallel and cached."""
 import hashlib
+import inspect
 import os
 import re
 import shutil
@@ -283,6 +284,72 @@ def write_netlist(path, sources, names):
 
 # Repair
 
+def group(text, start):
+    """The Liberty group that opens at or after start, braces included."""
+    begin = text.index("{", start)
+    depth = 0
+    for position in range(begin, len(text)):
+        depth += {"{": 1, "}": -1}.get(text[position], 0)
+        if depth == 0:
+            return text[start:position + 1]
+    fail("unbalanced Liberty group")
+
+
+def drive_of_buffer():
+    """Header lines, table template, input capacitance and timing arc of BUFx2, from the cell library."""
+    library = next(lib for lib in os.environ["SYN_CELL_LIBS"].split() if "_INVBUF_" in lib)
+    text = Path(library).read_text()
+    cell = group(text, text.index("cell (BUFx2_ASAP7_75t_R)"))
+    pin_a = group(cell, cell.index("pin (A)"))
+    pin_y = group(cell, cell.index("pin (Y)"))
+    arc = group(pin_y, pin_y.index("timing ()")).replace('related_pin : "A"', 'related_pin : "model_drive"')
+    template = re.search(r"\(([^)]+)\)", arc).group(1)
+    table = group(text, text.index(f"lu_table_template ({template})"))
+    header = [line for line in text[:text.index("{")+1 + text[text.index("{")+1:].index("{")].splitlines()
+              if re.match(r"\s*(\w+_unit|capacitive_load_unit|delay_model|\w+_threshold_pct_\w+|slew_derate_\w+|"
+                          r"default_max_transition|nom_\w+)\b", line)]
+    capacitance = re.search(r"\bcapacitance : ([\d.]+);", pin_a).group(1)
+    limit = re.search(r"\bmax_capacitance : ([\d.]+);", pin_y).group(0)
+    return header, table, capacitance, f"{limit}\n{arc}"
+
+
+def write_model(folder, name, buffer):
+    """Liberty view of a repaired module for its parent's run.
+
+    Inputs carry the capacitance they load, and every output drives like a BUFx2, the cell the SDC puts
+    on the far side of a port. OpenSTA's write_timing_model gives exact arcs but took hours on the
+    allocators, and the parent's repair only needs loads and drive.
+    """
+    header, table, capacitance, arc = buffer
+    buses = defaultdict(list)
+    for line in (folder / "pins.txt").read_text().splitlines():
+        pin, direction, load = line.split()
+        m = re.match(r"^(.*)\[(\d+)\]$", pin)
+        base, bit = (m.group(1), int(m.group(2))) if m else (pin, None)
+        buses[base].append((bit, direction, float(load)))
+    text = [f"library ({name}) {{", *header, table]
+    cells = []
+    for base, bits in buses.items():
+        direction = bits[0][1]
+        clock = "      clock : true;\n" if "clk_i" in base and direction == "input" else ""
+        timing = arc if direction == "output" else ""
+        if bits[0][0] is None:
+            cells.append(f'    pin ("{base}") {{\n      direction : {direction};\n{clock}'
+                         f'      capacitance : {bits[0][2]:.4f};\n{timing}\n    }}')
+            continue
+        low, high = min(bit for bit, _, _ in bits), max(bit for bit, _, _ in bits)
+        text.append(f"  type (bus_{base}) {{\n    base_type : array;\n    data_type : bit;\n"
+                    f"    bit_width : {high - low + 1};\n    bit_from : {high};\n    bit_to : {low};\n  }}")
+        members = "\n".join(f'      pin ("{base}[{bit}]") {{\n        capacitance : {load:.4f};\n      }}'
+                             for bit, _, load in bits)
+        cells.append(f'    bus ("{base}") {{\n      bus_type : bus_{base};\n      direction : {direction};\n'
+                     f'{clock}{timing}\n{members}\n    }}')
+    text += [f"  cell ({name}) {{", "    area : 0;",
+             f'    pin ("model_drive") {{\n      direction : input;\n      capacitance : {capacitance};\n    }}',
+             *cells, "  }", "}"]
+    (folder / f"{name}.lib").write_text("\n".join(text) + "\n")
+
+
 def read_listing(out):
     modules = []
     for line in (out / "modules.txt").read_text().splitlines():
@@ -296,6 +363,7 @@ def repair_modules(out, cache, top, workers, memory_mb):
     key = {name: k for name, k, _ in modules}
     children = {name: c for name, _, c in modules}
     recipe = digest(tool_version(["openroad", "-version"]), (HERE / "repair.tcl").read_text(),
+                    inspect.getsource(write_model),
                     *(Path(lib).name for lib in os.environ["SYN_CELL_LIBS"].split()))
 
     # A module's repair depends on its own netlist and on its children's models
@@ -322,12 +390,14 @@ def repair_modules(out, cache, top, workers, memory_mb):
     print(f"synth: {len(modules)} modules, {len(jobs)} to repair, {len(modules) - len(jobs)} from the cache")
 
     # A parent reads its children's models from the cache, so each job moves there when it ends
+    buffer = drive_of_buffer()
     def finish(name, seconds, memory):
         folder = jobs[name][2]
-        for needed in (f"m{key[name]}.v", f"m{key[name]}.lib", f"m{key[name]}.lef", "counts.txt",
+        for needed in (f"m{key[name]}.v", f"m{key[name]}.lef", "pins.txt", "counts.txt",
                        "joins_before.txt", "joins_after.txt"):
             if not (folder / needed).is_file():
                 fail(f"OpenROAD wrote no {needed} for {name} in {folder}")
+        write_model(folder, f"m{key[name]}", buffer)
         store(folder, cache / "repair" / repair_key[name], f"{name} {seconds:.0f} s {memory:.0f} MB")
     run_jobs(jobs, workers, memory_mb, finish)
 

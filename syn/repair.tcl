@@ -14,8 +14,8 @@ foreach lib $::env(SYN_MACRO_LIBS) {
   read_liberty $lib
 }
 
-# Each child module is a cell here, made from its own repaired netlist, so this run buffers the nets
-# that join the child instances as well as those of the module's own cells
+# Each child module is a cell here, with the input loads of its own repaired netlist, so this run
+# buffers the nets that join the child instances as well as those of the module's own cells
 set models {}
 foreach model $::env(SYN_MODELS) {
   read_lef $model.lef
@@ -54,18 +54,18 @@ proc port_nets {ports} {
   }
   return $nets
 }
-set light_inputs {}
-foreach port $data_inputs {
-  set net [port_nets $port]
-  if {$net eq ""} {
-    continue
-  }
+proc net_load {net} {
   set load 0
   foreach pin [get_pins -quiet -of_objects $net] {
     set cell [get_property [get_cells -of_objects $pin] ref_name]
     set load [expr {$load + [get_property [get_lib_pins $cell/[get_property $pin lib_pin_name]] capacitance]}]
   }
-  if {$load <= 3.9} {
+  return $load
+}
+set light_inputs {}
+foreach port $data_inputs {
+  set net [port_nets $port]
+  if {$net ne "" && [net_load $net] <= 3.9} {
     lappend light_inputs $net
   }
 }
@@ -98,7 +98,7 @@ proc write_joins {path} {
     if {[lsearch -exact $models [get_property $inst ref_name]] >= 0} {
       foreach pin [get_pins -quiet -of_objects $inst] {
         set net [get_nets -quiet -of_objects $pin]
-        if {$net ne ""} {
+        if {$net ni {"" NULL}} {
           dict set nets [get_full_name $net] $net
         }
       }
@@ -147,29 +147,30 @@ set after [own_counts]
 write_joins $out/joins_after.txt
 write_verilog $out/$top.v
 
-# Model and abstract for the parent. write_timing_model sets no slew limit, so we add the 320 ps that
-# every ASAP7 cell pin has, or repair in the parent would not see a slow net at this cell's pins.
-write_timing_model -library_name $top -cell_name $top $out/$top.lib
-set file [open $out/$top.lib]
-set text [read $file]
-close $file
-if {![regsub {\n(\s*)nom_process} $text "\n\\1default_max_transition : 320;\n\\1nom_process" text]} {
-  error "no nom_process line in $out/$top.lib"
+# Pins and input loads for the parent's model of this module, and its abstract. The abstract is
+# CLASS CORE because repair_design leaves the nets of block pins alone.
+set file [open $out/pins.txt w]
+set lef [open $out/$top.lef w]
+puts $lef "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;\nMACRO $top\n  CLASS CORE ;"
+puts $lef "  ORIGIN 0 0 ;\n  SIZE 0.216 BY 0.27 ;"
+foreach bterm [concat [[ord::get_db_block] getBTerms] model_drive] {
+  if {$bterm eq "model_drive"} {
+    set name model_drive
+    set direction INPUT
+  } else {
+    set name [$bterm getName]
+    set direction [$bterm getIoType]
+    set load 0
+    if {$direction eq "INPUT" && [$bterm getNet] ne "NULL"} {
+      set load [net_load [get_nets [[$bterm getNet] getName]]]
+    }
+    puts $file "$name [string tolower $direction] $load"
+  }
+  puts $lef "  PIN $name\n    DIRECTION $direction ;\n    USE SIGNAL ;"
+  puts $lef "    PORT\n      LAYER M2 ;\n        RECT 0 0 0.018 0.018 ;\n    END\n  END $name"
 }
-set file [open $out/$top.lib w]
-puts -nonewline $file $text
-close $file
-
-# CLASS CORE because repair_design leaves nets of block pins alone
-set file [open $out/$top.lef w]
-puts $file "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;\nMACRO $top\n  CLASS CORE ;"
-puts $file "  ORIGIN 0 0 ;\n  SIZE 0.216 BY 0.27 ;"
-foreach bterm [[ord::get_db_block] getBTerms] {
-  set name [$bterm getName]
-  puts $file "  PIN $name\n    DIRECTION [$bterm getIoType] ;\n    USE SIGNAL ;"
-  puts $file "    PORT\n      LAYER M2 ;\n        RECT 0 0 0.018 0.018 ;\n    END\n  END $name"
-}
-puts $file "END $top\nEND LIBRARY"
+puts $lef "END $top\nEND LIBRARY"
+close $lef
 close $file
 
 set file [open $out/counts.txt w]
