@@ -54,11 +54,17 @@ proc port_nets {ports} {
   }
   return $nets
 }
+# get_lib_pins takes a millisecond a call, so capacitances are kept by cell and pin
+set pin_capacitance [dict create]
 proc net_load {net} {
+  global pin_capacitance
   set load 0
   foreach pin [get_pins -quiet -of_objects $net] {
-    set cell [get_property [get_cells -of_objects $pin] ref_name]
-    set load [expr {$load + [get_property [get_lib_pins $cell/[get_property $pin lib_pin_name]] capacitance]}]
+    set lib_pin [get_property [get_cells -of_objects $pin] ref_name]/[get_property $pin lib_pin_name]
+    if {![dict exists $pin_capacitance $lib_pin]} {
+      dict set pin_capacitance $lib_pin [get_property [get_lib_pins $lib_pin] capacitance]
+    }
+    set load [expr {$load + [dict get $pin_capacitance $lib_pin]}]
   }
   return $load
 }
@@ -89,16 +95,16 @@ proc own_counts {} {
     [sta::max_capacitance_violation_count]]
 }
 
-# Nets that join a child pin to anything else, with their fanout and worst slew, clocks left out
+# Nets that join a child pin to anything else, with their fanout and worst slew, clocks left out.
+# Wires have no RC before placement, so every pin of a net has the slew of its driver.
 proc write_joins {path} {
   global models clock_sources
   set clock_names [lmap source $clock_sources {get_full_name $source}]
   set nets [dict create]
   foreach inst [get_cells -quiet *] {
     if {[lsearch -exact $models [get_property $inst ref_name]] >= 0} {
-      foreach pin [get_pins -quiet -of_objects $inst] {
-        set net [get_nets -quiet -of_objects $pin]
-        if {$net ni {"" NULL}} {
+      foreach net [get_nets -quiet -of_objects [get_pins -quiet -of_objects $inst]] {
+        if {$net ne "NULL"} {
           dict set nets [get_full_name $net] $net
         }
       }
@@ -106,27 +112,19 @@ proc write_joins {path} {
   }
   set file [open $path w]
   dict for {name net} $nets {
-    set loads 0
-    set worst 0
-    set driver -
-    foreach pin [get_pins -quiet -of_objects $net] {
-      set worst [expr {max($worst, [get_property $pin slew_max])}]
-      if {[get_property $pin direction] eq "output"} {
-        set driver [get_full_name $pin]
-      } else {
-        incr loads
-      }
+    set pins [get_pins -quiet -of_objects $net]
+    set ports [get_ports -quiet -of_objects $net]
+    set drivers [concat [get_pins -quiet -of_objects $net -filter "direction == output"] \
+      [get_ports -quiet -of_objects $net -filter "direction == input"]]
+    if {[llength $drivers] == 0 || [llength $pins] == 0} {
+      continue
     }
-    foreach port [get_ports -quiet -of_objects $net] {
-      if {[get_property $port direction] eq "input"} {
-        set driver [get_full_name $port]
-      } else {
-        incr loads
-      }
-    }
+    set driver [get_full_name [lindex $drivers 0]]
     if {[lsearch -exact $clock_names $driver] >= 0} {
       continue
     }
+    set loads [expr {[llength $pins] + [llength $ports] - [llength $drivers]}]
+    set worst [get_property [lindex $pins end] slew_max]
     puts $file [format "%d %.0f %s %s" $loads $worst $name $driver]
   }
   close $file
