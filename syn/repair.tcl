@@ -133,7 +133,9 @@ proc write_joins {path} {
 # The flow's pre-placement repair
 set before [own_counts]
 write_joins $out/joins_before.txt
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+# The children's models have the same drive, so the resizer would take two children with the same
+# pins for one another and swap them. They are kept out of its choice.
+set_dont_use [concat {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $models]
 buffer_ports -inputs -buffer_cell BUFx2_ASAP7_75t_R
 foreach net [concat $light_inputs [port_nets $clock_ports]] {
   unset_dont_touch $net
