@@ -358,6 +358,11 @@ def read_listing(out):
     return modules
 
 
+def children_of(netlist):
+    """Module of every child instance in a module netlist."""
+    return {m.group(2): m.group(1) for m in re.finditer(r"^\s*(m[0-9a-f]{20}) (\\\S+|\S+)\s*\(", netlist.read_text(), re.M)}
+
+
 def repair_modules(out, cache, top, workers, memory_mb):
     modules = read_listing(out)
     key = {name: k for name, k, _ in modules}
@@ -398,6 +403,9 @@ def repair_modules(out, cache, top, workers, memory_mb):
             if not (folder / needed).is_file():
                 fail(f"OpenROAD wrote no {needed} for {name} in {folder}")
         write_model(folder, f"m{key[name]}", buffer)
+        mapped = cache / "map" / key[name] / f"m{key[name]}.v"
+        if children_of(mapped) != children_of(folder / f"m{key[name]}.v"):
+            fail(f"repair of {name} changed the module of a child instance")
         store(folder, cache / "repair" / repair_key[name], f"{name} {seconds:.0f} s {memory:.0f} MB")
     run_jobs(jobs, workers, memory_mb, finish)
 
