@@ -626,15 +626,14 @@ takes a transfer while the logic behind it is in reset.
 Synthesis and timing
 --------------------
 
-``make synth`` maps the whole product cj_dfr to the ASAP7 cells of the flow's platform with Yosys, buffers
-and sizes the netlist with OpenROAD's ``repair_design``, and times it with OpenSTA, inside the same OpenROAD
-run, at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the RTL with read_slang and
-``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions. read_slang
-writes one module per instance, and ``syn/dedup.py`` merges the copies that are identical once their children
-are merged. The 2,756 module instances of cj_dfr come down to 85 distinct modules, each mapped once. Yosys
-uses one core and stays near 2 GB. OpenROAD flattens the netlist when it links it. ``SYN_PARAMS`` sets top
-parameters of a unit timed alone, for example ``SYN_PARAMS=PortIndex=23`` for an input port with the
-512-flit buffer, and ``SYN_TIMING_ONLY=1`` repeats the OpenROAD step on the netlist of an earlier run.
+``make synth`` maps cj_dfr, or ``SYN_TOP`` from ``SYN_FILES``, to the ASAP7 cells of the flow's platform
+with Yosys, buffers and sizes every module with OpenROAD's ``repair_design``, and times the whole hierarchy
+with OpenSTA at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the RTL with read_slang
+and ``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions.
+read_slang writes one module per instance, and ``syn/dedup.py`` merges the copies that are identical once
+their children are merged. The 1,731 module instances of cj_router come down to 98 distinct modules, and
+the 2,428 of cj_dfr to 175. ``SYN_PARAMS`` sets top parameters of a unit timed alone, for example
+``SYN_PARAMS=PortIndex=23`` for an input port with the 512-flit buffer.
 
 =============================================  ============  ==================================================
 Memory                                         Shape         Synthesized as
@@ -651,21 +650,57 @@ The register-file macro gives its read data for one cycle only, so the wrapper k
 word until the next read, as the flop model does. The 512-word arrays are the input lists and route files of
 the deep ports and the tracking-table arrays of the endpoints.
 
-Yosys's abc is given the driving cell and load of the flow (BUFx2 and 3.9 fF), so it buffers and sizes
-inside each module. It maps every module alone, so a net that leaves one module and fans out into many
-instances of another kept a single driver (a credit manager drove ``can_send`` into 197 loads of the switch
-allocator, see `Router timing`_). The OpenROAD step fixes that the way the flow does before it times a
-placed design. It reads the cells and macros with their LEF views, takes the platform's wire RC and its
-``dont_use`` list (the x1p, xp, SDF and ICG cells), gives every tie-cell load its own TIEHI or TIELO
-(``repair_tie_fanout``), and runs ``repair_design`` against the slew and capacitance limits of the
-Liberty files, across module boundaries because the netlist is flat by then. The cells set no fanout
-limit. Nothing is placed, so wires have no length and the wire RC does not enter the figures.
+Mapping
+~~~~~~~
 
-Plain ``repair_design`` needs placement to build its buffer trees. On the endpoint netlist it only resized
-51 gates and left a 371 ps slew against the 320 ps limit. With ``-pre_placement`` it buffers by gain
-instead, and that is what the flow runs. On the same netlist it inserted 27,275 buffers on 29,409 nets
-(5.5% more area) and left no slew or capacitance violation. The worst slack of the endpoint went from +41 ps
-to +18 ps, because the buffers add a stage on each wide net that abc had left to a single BUFx2.
+``syn/modules.py`` gives every distinct module its own Yosys run of ``syn/synth.tcl``, with the module's
+children as black boxes of their ports. The runs are independent, so they go in parallel, the largest
+first, up to ``SYN_JOBS`` at a time (default: all cores) and within ``SYN_MEMORY_GB`` of estimated memory
+(default 12). Every module netlist is kept in ``SYN_CACHE`` (default ``synth_cache`` beside the build
+folder) under a hash of the module's RTLIL text, its children's hashes, the script and the tool version.
+Source locations are left out of the hash, and the names that read_slang numbers across the whole design
+(``$procmux$9222``) and the port numbers are numbered afresh, so an edit in one module maps only that module
+and its parents again. Several build folders can share one cache, and two runs can fill it at the same time.
+
+abc is given the driving cell and load of the flow (BUFx2 and 3.9 fF), so it buffers and sizes inside each
+module. Its choices depend on the names Yosys generates, which in one Yosys run for the whole design are
+numbered across all modules. So the per-module netlist is not identical to the one a single run gives,
+although the steps are the same. For cj_router the single run gave 4,222,344 cells and the per-module runs
+4,217,415 (0.1% fewer). 12 of the 98 modules came out with the same cells, and the others differ by up to
+4% (cj_sa_input_pick, 1,012 against 1,051 cells). The single run took 13 minutes on one core and 2.0 GB. The
+per-module runs took 14 minutes with five at a time and 1.3 GB at most for one run, because cj_vc_alloc
+alone takes that long. The machine was heavily loaded in both runs.
+
+Buffering
+~~~~~~~~~
+
+OpenROAD holds about 5 KB per cell of a flat netlist, so the router (4.2 million cells) does not fit in one
+run on a 24 GB machine. ``syn/repair.tcl`` repairs each distinct module in its own OpenROAD run instead,
+children before parents, with the flow's settings: the cells and macros with their LEF views, the
+platform's wire RC and ``dont_use`` list (the x1p, xp, SDF and ICG cells), one tie cell per load
+(``repair_tie_fanout``) and ``repair_design -pre_placement``, which buffers by gain. The cells set no
+fanout limit. Nothing is placed, so wires have no length and the wire RC does not enter the figures.
+
+Each child enters its parent's run as a cell, so the parent's run buffers the nets that join child
+instances as a flat run would (a credit manager's ``can_send`` into 197 loads of the switch allocator, for
+example). The cell's Liberty view gives every input the capacitance it loads in the child's repaired
+netlist and lets every output drive like a BUFx2, the cell the SDC puts on the far side of a port. Its LEF
+view is a bare abstract with the child's pins. OpenSTA's ``write_timing_model`` gives exact arcs, but it
+took about as long per input as a timing update of the whole module, which came to hours on the
+allocators, and the parent's repair only needs loads and drive. A few details keep the pieces consistent:
+
+- Module inputs are driven by BUFx2 and outputs loaded with 3.9 fF, as in ``syn/cj_dfr.sdc``. The real load
+  of an output is seen and buffered in the parent.
+- ``repair_design`` does not buffer a net driven by a port before placement. So an input whose loads exceed
+  3.9 fF gets a BUFx2 at the port, and the tree starts there. In the parent the input is then one light pin.
+- A gated clock leaves a child on a ``*clk_o*`` pin, which the model shows as a data output. Those pins are
+  declared clock sources, or the gated clock net would be buffered as data.
+- The abstracts are CLASS CORE, because ``repair_design`` leaves the nets of block pins alone.
+
+The repaired modules are joined under the original top, and ``syn/timing.tcl`` times the hierarchy with
+OpenSTA alone, with the platform's Liberty files and none of the models. It fails when the cell count of
+the joined netlist differs from the sum over the module runs. Repairs are cached like the mapping, keyed by
+the module's mapped netlist and its children's repairs.
 
 Clocks are ideal and only data pins are timed. The reset is false-pathed and recovery and removal checks are
 off, because the reset tree is not buffered yet. Every input and output has 1,042 ps (40% of the cycle)
@@ -673,23 +708,32 @@ outside the block, which leaves 1,562 ps from a pin to the first flop and 520 ps
 from an input straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone,
 which has no outside delay because it comes straight from the cj_regs flops.
 
+Reports
+~~~~~~~
+
 Flops are named after the register bit they hold (``stage_group_q[3]_reg``), and the endpoints of one
 register or port bus, over every bit and instance index, form a kind. The report lists the worst slack and
 the failing count of every kind and the worst path of the 60 worst kinds, because a plain list of the worst
 endpoints was filled by one wide bus. It also lists every pair of input and output buses joined by a
 combinational path, with its worst slack. ``syn/summary.py`` prints the repair counts, the worst and total
-negative slack, the failing endpoints, and the worst paths grouped by the module or pin bus where they start
-and end. It fails when the report, a section or a count is missing, when a path cannot be parsed or when
-OpenROAD reported an error.
+negative slack, the failing endpoints, the 30 worst kinds with the modules where their worst paths start and
+end, and those kinds grouped by start and end module with the pins of the worst path. It also lists the
+nets in every parent that join child instances, with their fanout and worst slew before and after the
+parent's repair. It writes the kinds and groups as a table to ``summary.md`` in the build folder. It fails
+when the report, a section, a count or the list of joining nets is missing, when a path cannot be parsed or
+when OpenSTA reported an error.
 
-For the endpoint, Yosys took 6 minutes and the OpenROAD step 9 (3 for reading and repair, 6 for the report),
-with a peak of 1.4 GB. OpenROAD holds about 5 KB per cell of the flat netlist, so cj_router (4.2 million
-cells from Yosys, more after repair) would need about 24 GB and has not been run through the new step. Its
-figures below come from the earlier flow, which timed the hierarchical netlist with OpenSTA alone in 11
-minutes and 13.9 GB, after 15 to 31 minutes of mapping. The whole cj_dfr (the router, eight endpoints, the
-registers and the loopback, about 6.3 million cells) would need about 35 GB in OpenROAD, or around 20 GB
-for OpenSTA alone on the hierarchical netlist without the repair step, and well over an hour of mapping. It
-has not been run.
+Every step writes its wall time and peak memory to ``times.txt`` in the build folder, and
+``repair_modules.txt`` gives each module's cells, area, violations, run time and memory.
+``SYN_TIMING_ONLY=1`` repeats the repair and timing on the netlist of an earlier run, which takes no time
+for the modules found in the cache. ``SYN_LOCK`` names a lock file that the OpenSTA step takes with
+``flock``, so the 15 GB of a whole-router run do not meet another large job (the wall time of that step in
+``times.txt`` then includes the wait). To time a branch of the router
+again with the modules of earlier runs::
+
+   make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f BUILD=/path/to/build SYN_CACHE=/path/to/cache \
+     SYN_LOCK=/path/to/lock
+
 
 Timing across units
 ~~~~~~~~~~~~~~~~~~~
@@ -706,11 +750,17 @@ Wrapper                  Contents
                          input, and cj_regs drives the endpoint's ``cfg_i``.
 ``cj_syn_progressive``   cj_ugal and ``Ports`` input ports from ``FirstPort`` (default one port, port 8), with
                          the re-evaluation table of cj_ugal on ``reeval_i``.
+``cj_syn_drain``         one crossbar output, its link guard and its output port, from the column buffers
+                         through the packet drain into the transmit register.
+``cj_syn_inject``        one cj_endpoint and the input port of its terminal (router port 0), joined as in
+                         cj_dfr, so the endpoint's injection flops drive the input port's receive logic.
 =======================  =====================================================================================
 
-Both slices meet the clock with room to spare, so cj_regs_counters, cj_progressive and cj_ugal were left as
-they are. The figures come from ``make synth SYN_FILES=syn/slices.f`` with ``SYN_TOP`` set to the wrapper, and
-the slack of the named paths from an OpenSTA query on its repaired netlist:
+The counters and progressive slices meet the clock with room to spare, so cj_regs_counters, cj_progressive
+and cj_ugal were left as they are. Their figures below come from the earlier flow, which repaired the flat
+netlist in one OpenROAD run, and were taken before the endpoint's cut-through change. They come from
+``make synth SYN_FILES=syn/slices.f`` with ``SYN_TOP`` set to the wrapper, and the slack of the named paths
+from an OpenSTA query on its repaired netlist:
 
 ==========================================================  ===========  ========  =========
 Path                                                        Slice        Arrival   Slack
@@ -730,6 +780,25 @@ repair_design added one buffer stage on the table, and the two progressive paths
 ps and +371 ps). A tree for 23 ports needs about one stage more, which their slack covers. The worst paths
 left in the slices start at pins that keep their unit budget: ``sleep_ack_i`` into the sleep time base of
 cj_regs (+250 ps) and ``link_up_i`` through the input port to its clock-gate enable ``active_o`` (+79 ps).
+
+The drain and injection slices were timed with the per-module flow on the current RTL. Every register
+endpoint meets the clock in both. Only pass-throughs fail, judged against the 520 ps unit budget:
+
+=============  =================  ==============  ==========================  =====================================
+Slice          Cells              Worst register  Register into the far unit  Failing pass-throughs
+=============  =================  ==============  ==========================  =====================================
+drain          81,885 / 92,569    +546 ps         transmit register +703 ps   ``time_i`` to ``events_o`` (-460 ps)
+injection      303,682 / 353,992  +194 ps         see below                   ``port_down_i`` to ``active_o``
+                                                                              (-560 ps), ``avoid_valid_o`` (-508 ps),
+                                                                              ``conflict_o`` (-286 ps) and
+                                                                              ``avoid_bank_o`` (-210 ps)
+=============  =================  ==============  ==========================  =====================================
+
+Cells are given from Yosys and after repair. The drain slice has 18,111 timed endpoints and the injection
+slice 55,904. The worst register endpoint of the drain slice is the idle timer of the output port behind
+``time_i``, and that of the injection slice is the endpoint's inject stage behind ``estimate_i``. In the
+router ``port_down_i`` comes from link-state flops and the four outputs go to flops of the allocators and
+the power manager, so those paths are timed whole only in the router run below.
 
 Endpoint timing
 ~~~~~~~~~~~~~~~
@@ -757,8 +826,28 @@ cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
 Router timing
 ~~~~~~~~~~~~~
 
-The router misses the clock. These runs predate the repair step, so abc's buffering is all they have, and
-the summary then estimated which failures a buffered cross-module net would remove, at 50 ps per factor of
+The whole router was mapped and repaired with the per-module flow on the RTL of this branch. Of the 98
+distinct modules, 97 took their repair from earlier runs of the same scripts, and the figures are sums over
+the module runs, each module counted once per instance:
+
+==========================  ===================  ===================
+Figure                      From Yosys           After repair
+==========================  ===================  ===================
+cells                       4,084,572            4,706,874
+area (cells and macros)     691,066 µm²          761,662 µm²
+max slew violations         20,744               0
+max capacitance violations  59                   0
+==========================  ===================  ===================
+
+The largest single repairs were cj_vc_alloc (110,735 cells, 33 minutes and 1.0 GB), the top of cj_router
+(9 minutes and 1.0 GB, with 23,016 port bits and 133 child instances) and cj_crossbar (31 minutes and
+0.7 GB, because every one of the 8,417 row-bus bits fans out to 32 column buffers and gets a buffer
+tree). All ran beside other jobs on a loaded machine, five to eight at a time, at most 1.0 GB together in the last runs.
+The OpenSTA step of the whole router needs about 3.2 KB per cell (the injection slice took 1.15 GB for
+353,992 cells), so about 15 GB for the router, and it runs under the shared lock. Its figures, with the 30
+worst endpoint kinds by start and end module, go to ``summary.md`` in the build folder.
+
+The runs before the repair step had only abc's buffering, and the summary then estimated which failures a buffered cross-module net would remove, at 50 ps per factor of
 ten in fanout. After the allocation stage registered its VC grant and moved the credit check to
 the switch input pick, ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` gave a worst slack of -946 ps
 and a total of -2,820,668 ps, with 14,847 of 762,916 endpoints failing. Its worst paths run from ``link_up_i``
