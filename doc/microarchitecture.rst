@@ -826,21 +826,21 @@ cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
 Router timing
 ~~~~~~~~~~~~~
 
-The whole router was mapped and repaired with the per-module flow on the RTL of this branch. Of the 98
-distinct modules, 97 took their repair from earlier runs of the same scripts, and the figures are sums over
-the module runs, each module counted once per instance:
+The whole router was mapped and repaired with the per-module flow on the RTL of this branch. The figures
+are sums over the module runs, each module counted once per instance:
 
 ==========================  ===================  ===================
 Figure                      From Yosys           After repair
 ==========================  ===================  ===================
-cells                       4,084,572            4,706,874
-area (cells and macros)     691,066 µm²          761,662 µm²
-max slew violations         20,744               0
-max capacitance violations  59                   0
+cells                       4,217,415            4,870,069
+area (cells and macros)     754,507 µm²          827,884 µm²
+max slew violations         21,776               59
+max capacitance violations  67                   0
 ==========================  ===================  ===================
 
+The 59 slew violations left are all in the top module of cj_router and have not been traced yet.
 The largest single repairs were cj_vc_alloc (110,735 cells, 33 minutes and 1.0 GB), the top of cj_router
-(9 minutes and 1.0 GB, with 23,016 port bits and 133 child instances) and cj_crossbar (31 minutes and
+(12 minutes and 1.0 GB, with 23,016 port bits and 133 child instances) and cj_crossbar (31 minutes and
 0.7 GB, because every one of the 8,417 row-bus bits fans out to 32 column buffers and gets a buffer
 tree). All ran beside other jobs on a loaded machine, five to eight at a time, at most 1.0 GB together in the last runs.
 The OpenSTA step of the whole router needs about 3.2 KB per cell (the injection slice took 1.15 GB for
