@@ -686,8 +686,8 @@ instances as a flat run would (a credit manager's ``can_send`` into 197 loads of
 example). The cell's Liberty view gives every input the capacitance it loads in the child's repaired
 netlist and lets every output drive like a BUFx2, the cell the SDC puts on the far side of a port. Its LEF
 view is a bare abstract with the child's pins. OpenSTA's ``write_timing_model`` gives exact arcs, but it
-took about as long per input as a timing update of the whole module, which came to hours on the
-allocators, and the parent's repair only needs loads and drive. A few details keep the pieces consistent:
+took half of every module run on the input ports and its time grows with the inputs times the module's
+size, and the parent's repair only needs loads and drive. A few details keep the pieces consistent:
 
 - Module inputs are driven by BUFx2 and outputs loaded with 3.9 fF, as in ``syn/cj_dfr.sdc``. The real load
   of an output is seen and buffered in the parent.

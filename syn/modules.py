@@ -317,8 +317,8 @@ def write_model(folder, name, buffer):
     """Liberty view of a repaired module for its parent's run.
 
     Inputs carry the capacitance they load, and every output drives like a BUFx2, the cell the SDC puts
-    on the far side of a port. OpenSTA's write_timing_model gives exact arcs but took hours on the
-    allocators, and the parent's repair only needs loads and drive.
+    on the far side of a port. OpenSTA's write_timing_model gives exact arcs, but its run time grows with
+    the inputs times the module's size, and the parent's repair only needs loads and drive.
     """
     header, table, capacitance, arc = buffer
     buses = defaultdict(list)
