@@ -781,21 +781,26 @@ ps and +371 ps). A tree for 23 ports needs about one stage more, which their sla
 left in the slices start at pins that keep their unit budget: ``sleep_ack_i`` into the sleep time base of
 cj_regs (+250 ps) and ``link_up_i`` through the input port to its clock-gate enable ``active_o`` (+79 ps).
 
-The drain and injection slices were timed with the per-module flow on the current RTL. Every register
-endpoint meets the clock in both. Only pass-throughs fail, judged against the 520 ps unit budget:
+The counters, drain and injection slices were timed again with the per-module flow on the current RTL.
+Every register endpoint meets the clock in all three. Only pass-throughs fail, judged against the 520 ps
+unit budget:
 
 =============  =================  ==============  ==========================  =====================================
 Slice          Cells              Worst register  Register into the far unit  Failing pass-throughs
 =============  =================  ==============  ==========================  =====================================
+counters       333,112 / 395,301  +195 ps         event flop to route-drop    none
+                                                  sum +1,395 ps
 drain          81,885 / 92,569    +546 ps         transmit register +703 ps   ``time_i`` to ``events_o`` (-460 ps)
-injection      303,682 / 353,992  +194 ps         see below                   ``port_down_i`` to ``active_o``
-                                                                              (-560 ps), ``avoid_valid_o`` (-508 ps),
+injection      303,682 / 353,992  +194 ps         input port +2,137 ps,       ``port_down_i`` to ``active_o``
+                                                  credits back +1,457 ps      (-560 ps), ``avoid_valid_o`` (-508 ps),
                                                                               ``conflict_o`` (-286 ps) and
                                                                               ``avoid_bank_o`` (-210 ps)
 =============  =================  ==============  ==========================  =====================================
 
-Cells are given from Yosys and after repair. The drain slice has 18,111 timed endpoints and the injection
-slice 55,904. The worst register endpoint of the drain slice is the idle timer of the output port behind
+Cells are given from Yosys and after repair. The slices have 60,814, 18,111 and 55,904 timed endpoints.
+The injection path runs from the endpoint's ``tx_flit_o`` flops into the receive registers of the input
+port, and the credits from the input port's ``credit_q`` into the endpoint's credit manager. The register
+figures come from an OpenSTA query on each repaired netlist (``report_checks -through`` the joining pins). The worst register endpoint of the drain slice is the idle timer of the output port behind
 ``time_i``, and that of the injection slice is the endpoint's inject stage behind ``estimate_i``. In the
 router ``port_down_i`` comes from link-state flops and the four outputs go to flops of the allocators and
 the power manager, so those paths are timed whole only in the router run below.
