@@ -852,6 +852,11 @@ The OpenSTA step of the whole router needs about 3.2 KB per cell (the injection 
 353,992 cells), so about 15 GB for the router, and it runs under the shared lock. Its figures, with the 30
 worst endpoint kinds by start and end module, go to ``summary.md`` in the build folder.
 
+cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
+300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
+step would need about 23 GB, more than this 24 GB machine has beside other jobs. The paths between the
+router, the endpoints and the register block are therefore timed in the slices of `Timing across units`_.
+
 The runs before the repair step had only abc's buffering, and the summary then estimated which failures a buffered cross-module net would remove, at 50 ps per factor of
 ten in fanout. After the allocation stage registered its VC grant and moved the credit check to
 the switch input pick, ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` gave a worst slack of -946 ps
