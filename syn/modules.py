@@ -366,7 +366,6 @@ def children_of(netlist):
 def repair_modules(out, cache, top, workers, memory_mb):
     modules = read_listing(out)
     key = {name: k for name, k, _ in modules}
-    children = {name: c for name, _, c in modules}
     recipe = digest(tool_version(["openroad", "-version"]), (HERE / "repair.tcl").read_text(),
                     inspect.getsource(write_model),
                     *(Path(lib).name for lib in os.environ["SYN_CELL_LIBS"].split()))
