@@ -848,9 +848,14 @@ The largest single repairs were cj_vc_alloc (110,735 cells, 33 minutes and 1.0 G
 (12 minutes and 1.0 GB, with 23,016 port bits and 133 child instances) and cj_crossbar (31 minutes and
 0.7 GB, because every one of the 8,417 row-bus bits fans out to 32 column buffers and gets a buffer
 tree). All ran beside other jobs on a loaded machine, five to eight at a time, at most 1.0 GB together in the last runs.
-The OpenSTA step of the whole router needs about 3.2 KB per cell (the injection slice took 1.15 GB for
-353,992 cells), so about 15 GB for the router, and it runs under the shared lock. Its figures, with the 30
-worst endpoint kinds by start and end module, go to ``summary.md`` in the build folder.
+The OpenSTA step of the whole router passed 16.4 GB (about 3.4 KB per cell) and runs under the shared
+lock. It found a worst slack of -319 ps and a total of -75,483 ps, with 1,343 of 768,212 endpoints failing in
+13 kinds, and 4,119 slew violations in the joined netlist, where a child's real output drive differs from the
+BUFx2 of its model. The failing kinds end in ``wake_event_o`` (-319 ps, 32 endpoints), the epoch counts of
+the input ports (-175 ps, 487, and the stale flags -72 ps, 47), the registers of the switch input picks
+(-78 to -89 ps, 639 in eight kinds) and the sequence numbers of the crossbar outputs and column buffers
+(-91 ps, 83, and -60 ps, 55). The start modules of their worst paths go to ``summary.md`` in the build
+folder with the 30 worst kinds.
 
 cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
 300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
