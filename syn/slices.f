@@ -4,3 +4,4 @@ syn/cj_syn_progressive.sv
 syn/cj_syn_alloc.sv
 syn/cj_syn_drain.sv
 syn/cj_syn_switch.sv
+syn/cj_syn_inject.sv
