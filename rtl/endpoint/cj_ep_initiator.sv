@@ -50,7 +50,6 @@ module cj_ep_initiator #(
   ) u_request (
       .clk_i             (request_clk),
       .rst_ni            (rst_ni),
-      .started_i         (started_i),
       .cfg_i             (cfg_i),
       .terminal_i        (terminal_i),
       .axi_req_i         (axi_req_i),

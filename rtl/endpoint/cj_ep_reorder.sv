@@ -2,7 +2,8 @@
 // Response data flits are written at line rate into the slot of their tracking entry, so the
 // response class always sinks. Two engines, one for R and one for B, pop ready bursts and walk
 // their lines through the tracking table's list. R returns a burst whole at one beat per cycle,
-// B returns the worst response of the burst's lines, and neither waits on the other.
+// B returns the worst response of the burst's lines, and neither waits on the other. RVALID,
+// BVALID and their payload come straight from output flops.
 module cj_ep_reorder #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter type axi_req_t = cj_pkg::axi_req_t,
@@ -59,6 +60,7 @@ module cj_ep_reorder #(
   localparam int unsigned MemIndexWidth = MemAddrWidth - 1;
   localparam int unsigned SelectWidth = (NumMems > 1) ? $clog2(NumMems) : 1;
   localparam int unsigned RDepth = 4;
+  localparam int unsigned RQueueDepth = RDepth - 1;
 
   typedef logic [IndexWidth-1:0] index_t;
 
@@ -209,21 +211,22 @@ module cj_ep_reorder #(
   // ------------------------------------------------------------------
   // R engine: one beat per cycle, the line is freed with its last beat
 
-  logic  [                 5:0] beat_addr_q;
-  logic  [                 5:0] beat_count_q;
-  logic                         beat_last_in_line;
-  logic                         beat_room;
-  logic                         beat_avoided;
-  logic                         beat_issue;
-  logic  [                 5:0] beat_step;
-  logic  [                 5:0] beat_next;
-  logic  [                 5:0] beat_addr;
-  logic                         first_beat_q;
-  logic                         meta_valid_q;
-  beat_t                        meta_q;
-  beat_t                        read_meta_q;
-  logic  [$clog2(RDepth+1)-1:0] r_count;
-  logic                         r_push_ready;
+  logic  [                      5:0] beat_addr_q;
+  logic  [                      5:0] beat_count_q;
+  logic                              beat_last_in_line;
+  logic                              beat_room;
+  logic                              beat_avoided;
+  logic                              beat_issue;
+  logic  [                      5:0] beat_step;
+  logic  [                      5:0] beat_next;
+  logic  [                      5:0] beat_addr;
+  logic                              first_beat_q;
+  logic                              meta_valid_q;
+  beat_t                             meta_q;
+  beat_t                             read_meta_q;
+  logic                              r_push_ready;
+  logic                              r_valid_q;
+  logic  [$clog2(RQueueDepth+1)-1:0] r_queue_count;
 
   assign beat_addr = first_beat_q ? cur_info_q[0].offset : beat_addr_q;
   assign beat_step = 6'd1 << cur_info_q[0].size;
@@ -231,7 +234,8 @@ module cj_ep_reorder #(
       ? ((beat_addr & ~cur_info_q[0].wrap_mask) | ((beat_addr + beat_step) & cur_info_q[0].wrap_mask))
       : (beat_addr + beat_step);
   assign beat_last_in_line = beat_count_q == cur_info_q[0].beats;
-  assign beat_room = (32'(r_count) + 32'(read_valid_q) + 32'(meta_valid_q)) < RDepth;
+  assign beat_room = (32'(r_queue_count) + 32'(r_valid_q) + 32'(read_valid_q) + 32'(meta_valid_q))
+      < RDepth;
 
   // A read is not placed in the bank that the bellow needs next cycle
   assign beat_avoided = avoid_valid[mem_select(
@@ -294,20 +298,54 @@ module cj_ep_reorder #(
     r_in.last = meta_q.last;
   end
 
+  // R queue
+  // The oldest beat waits in the output register and the others in a FIFO behind it. A beat
+  // that finds the FIFO empty and the register free goes straight to the register, so a beat
+  // still reaches the port one cycle after its memory read, as through a plain FIFO.
+  axi_r_t r_q;
+  logic   r_free;
+  logic   r_queue_push;
+  logic   r_queue_ready;
+  logic   r_queue_valid;
+  axi_r_t r_queue_data;
+
+  assign r_free       = !r_valid_q || axi_req_i.r_ready;
+  assign r_queue_push = meta_valid_q && (r_queue_valid || !r_free);
+  assign r_push_ready = (r_free && !r_queue_valid) || r_queue_ready;
+
   cj_fifo #(
       .T    (axi_r_t),
-      .Depth(RDepth)
+      .Depth(RQueueDepth)
   ) u_r (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(meta_valid_q),
-      .push_ready_o(r_push_ready),
+      .push_valid_i(r_queue_push),
+      .push_ready_o(r_queue_ready),
       .push_data_i (r_in),
-      .pop_valid_o (r_valid_o),
-      .pop_ready_i (axi_req_i.r_ready),
-      .pop_data_o  (r_o),
-      .count_o     (r_count)
+      .pop_valid_o (r_queue_valid),
+      .pop_ready_i (r_free),
+      .pop_data_o  (r_queue_data),
+      .count_o     (r_queue_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else if (r_free) begin
+      r_valid_q <= r_queue_valid || meta_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_free && r_queue_valid) begin
+      r_q <= r_queue_data;
+    end else if (r_free && meta_valid_q) begin
+      r_q <= r_in;
+    end
+  end
+
+  assign r_valid_o = r_valid_q;
+  assign r_o       = r_q;
 
   // ------------------------------------------------------------------
   // B engine: one line per cycle, the worst response goes out with the last line
@@ -337,21 +375,18 @@ module cj_ep_reorder #(
     b_in.resp = worst;
   end
 
-  cj_fifo #(
-      .T    (axi_b_t),
-      .Depth(2)
+  // B queue of two, the older answer in the output register
+  cj_skid #(
+      .T(axi_b_t)
   ) u_b (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(b_push),
-      .push_ready_o(b_push_ready),
-      .push_data_i (b_in),
-      .pop_valid_o (b_valid_o),
-      .pop_ready_i (axi_req_i.b_ready),
-      .pop_data_o  (b_o),
-      /* verilator lint_off PINCONNECTEMPTY */  // push ready alone limits the B queue
-      .count_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (b_push),
+      .in_ready_o (b_push_ready),
+      .in_data_i  (b_in),
+      .out_valid_o(b_valid_o),
+      .out_ready_i(axi_req_i.b_ready),
+      .out_data_o (b_o)
   );
 
   assign idle_o = !rx_valid_q && cur_valid_q == '0 && fetched_q == '0 && !read_valid_q
@@ -379,6 +414,8 @@ module cj_ep_reorder #(
   endclocking
   default disable iff (!rst_ni); a_r_room :
   assert property (meta_valid_q |-> r_push_ready);
+  a_r_queue_behind :
+  assert property (r_queue_valid |-> r_valid_q);
   a_r_held :
   assert property (r_valid_o && !axi_req_i.r_ready |=> r_valid_o && $stable(r_o));
   a_b_held :

@@ -11,7 +11,6 @@ module cj_ep_request #(
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
-    input  logic                                          started_i,
     input  cj_pkg::router_cfg_t                           cfg_i,
     input  logic                [  cj_pkg::TermWidth-1:0] terminal_i,
     input  axi_req_t                                      axi_req_i,
@@ -57,7 +56,6 @@ module cj_ep_request #(
   ) u_split (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .started_i   (started_i),
       .cfg_i       (cfg_i),
       .axi_req_i   (axi_req_i),
       .aw_ready_o  (aw_ready_o),

@@ -1,5 +1,6 @@
-// AR and AW are each taken into a one-entry slot, so every ready flag of the port depends on
-// registers only. We walk one burst at a time from the slots, decode its node ID and split it
+// AR and AW are each taken into a one-entry slot, and every ready flag of the port is a flop
+// loaded with the value it would have next cycle, so the cluster sees no logic behind it except
+// the ENABLE gate on AWREADY and ARREADY. We walk one burst at a time from the slots, decode its node ID and split it
 // into 64-byte lines. A read line leaves at once, a write line collects its W beats into a byte
 // mask and two data words first. Consecutive beats in one line share a line request, except
 // that every FIXED beat makes its own.
@@ -8,7 +9,6 @@ module cj_ep_split #(
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
-    input  logic                                             started_i,
     /* verilator lint_off UNUSEDSIGNAL */  // decode fields and enable, AXI request fields
     input  cj_pkg::router_cfg_t                              cfg_i,
     input  axi_req_t                                         axi_req_i,
@@ -65,33 +65,24 @@ module cj_ep_split #(
   logic                           out_free;
 
   // Address slots
-  // A slot takes a new request while it is empty or handing its burst on. The start flop holds
-  // ready low until the first cycle after reset.
+  // A slot takes a new request while it is empty or handing its burst on. The ready flops reset
+  // low and first load at the edge that ends reset, so ready is low in reset and in the cycle
+  // after it, as the parent's start flop would make it.
   logic                           ar_full_q;
   logic                           aw_full_q;
   axi_ax_t                        ar_q;
   axi_ax_t                        aw_q;
   logic                           ar_load;
   logic                           aw_load;
+  logic                           ar_ready_q;
+  logic                           aw_ready_q;
+  logic                           w_ready_q;
 
-  assign ar_ready_o = started_i && cfg_i.enable && (!ar_full_q || take_ar);
-  assign aw_ready_o = started_i && cfg_i.enable && (!aw_full_q || take_aw);
-  assign ar_load = ar_ready_o && axi_req_i.ar_valid;
-  assign aw_load = aw_ready_o && axi_req_i.aw_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_full_q <= 1'b0;
-      aw_full_q <= 1'b0;
-    end else begin
-      if (ar_load || take_ar) begin
-        ar_full_q <= ar_load;
-      end
-      if (aw_load || take_aw) begin
-        aw_full_q <= aw_load;
-      end
-    end
-  end
+  assign ar_ready_o = ar_ready_q && cfg_i.enable;
+  assign aw_ready_o = aw_ready_q && cfg_i.enable;
+  assign w_ready_o  = w_ready_q;
+  assign ar_load    = ar_ready_o && axi_req_i.ar_valid;
+  assign aw_load    = aw_ready_o && axi_req_i.aw_valid;
 
   always_ff @(posedge clk_i) begin
     if (ar_load) begin
@@ -134,6 +125,12 @@ module cj_ep_split #(
   assign incr_lines = 9'(incr_end[13:6]) - 9'(ax.addr[11:6]) + 9'd1;
   assign wrap_bytes = 10'((11'(ax.len) + 11'd1) << ax.size);
 
+  logic [5:0] wrap_mask_new;
+  logic [2:0] wrap_lines_new;
+
+  assign wrap_mask_new = (ax.burst == BurstWrap && wrap_bytes <= 10'd64) ? 6'(wrap_bytes - 10'd1) : '0;
+  assign wrap_lines_new = (ax.burst == BurstWrap && wrap_bytes > 10'd64) ? 3'(wrap_bytes[9:6] - 4'd1) : '0;
+
   always_comb begin
     unique case (ax.burst)
       BurstFixed: burst_lines = 9'(ax.len) + 9'd1;
@@ -144,25 +141,24 @@ module cj_ep_split #(
   end
 
   // Current line geometry
-  logic [              6:0] room_bytes;
-  logic [              6:0] room_beats;
+  function automatic logic [8:0] beats_in_line(logic fixed, logic [5:0] wrap_mask,
+                                               logic [8:0] remaining, logic [5:0] offset,
+                                               logic [2:0] size);
+    logic [6:0] room;
+    room = (7'd64 - 7'(offset)) >> size;
+    if (fixed) begin
+      return 9'd1;
+    end else if (wrap_mask != '0 || remaining < 9'(room)) begin
+      return remaining;
+    end
+    return 9'(room);
+  endfunction
+
   logic [              8:0] line_beats;
   logic                     line_is_last;
   logic [LineAddrWidth-1:0] next_line;
 
-  assign room_bytes = 7'd64 - 7'(offset_q);
-  assign room_beats = room_bytes >> size_q;
-
-  always_comb begin
-    if (fixed_q) begin
-      line_beats = 9'd1;
-    end else if (wrap_mask_q != '0 || remaining_q < 9'(room_beats)) begin
-      line_beats = remaining_q;
-    end else begin
-      line_beats = 9'(room_beats);
-    end
-  end
-
+  assign line_beats = beats_in_line(fixed_q, wrap_mask_q, remaining_q, offset_q, size_q);
   assign line_is_last = remaining_q == line_beats;
   assign next_line = fixed_q ? line_q
       : {line_q[LineAddrWidth-1:3], (line_q[2:0] & ~wrap_lines_q)
@@ -192,86 +188,164 @@ module cj_ep_split #(
     end
   end
 
-  // A write line closes on its last beat, a read line as soon as it is reached. WREADY waits for
-  // the line register to be empty before the last beat of a line, rather than for the line
-  // being taken, so it never follows the tracking table in the same cycle.
-  assign w_ready_o = busy_q && write_q && (9'(beat_count_q) + 9'd1 < line_beats || !out_valid_q);
-  assign w_take = w_ready_o && axi_req_i.w_valid;
+  // A write line closes on its last beat, a read line as soon as it is reached
+  assign w_take = w_ready_q && axi_req_i.w_valid;
   assign line_done = busy_q && (write_q ? (w_take && 9'(beat_count_q) + 9'd1 == line_beats)
                                         : out_free);
 
+  // Next burst state
+  logic       busy_next;
+  logic       write_next;
+  logic       prefer_write_next;
+  logic       out_valid_next;
+  logic       ar_full_next;
+  logic       aw_full_next;
+  logic       fixed_next;
+  logic [5:0] wrap_mask_next;
+  logic [8:0] remaining_next;
+  logic [5:0] offset_next;
+  logic [2:0] size_next;
+  logic [5:0] beat_count_next;
+
+  always_comb begin
+    busy_next         = busy_q;
+    write_next        = write_q;
+    prefer_write_next = prefer_write_q;
+    out_valid_next    = out_valid_q && !line_ready_i;
+    ar_full_next      = (ar_load || take_ar) ? ar_load : ar_full_q;
+    aw_full_next      = (aw_load || take_aw) ? aw_load : aw_full_q;
+    fixed_next        = fixed_q;
+    wrap_mask_next    = wrap_mask_q;
+    remaining_next    = remaining_q;
+    offset_next       = offset_q;
+    size_next         = size_q;
+    beat_count_next   = beat_count_q;
+
+    if (take_ar || take_aw) begin
+      busy_next         = 1'b1;
+      write_next        = take_aw;
+      prefer_write_next = take_ar;
+      fixed_next        = ax.burst == BurstFixed;
+      wrap_mask_next    = wrap_mask_new;
+      remaining_next    = 9'(ax.len) + 9'd1;
+      offset_next       = start_offset;
+      size_next         = ax.size;
+      beat_count_next   = '0;
+    end
+
+    if (w_take && !line_done) begin
+      beat_count_next = beat_count_q + 6'd1;
+    end
+
+    if (line_done) begin
+      busy_next       = !line_is_last;
+      out_valid_next  = 1'b1;
+      remaining_next  = remaining_q - line_beats;
+      offset_next     = fixed_q ? offset_q : '0;
+      beat_count_next = '0;
+    end
+  end
+
+  // Ready flags for next cycle
+  // WREADY waits for the line register to be empty before the last beat of a line, rather than
+  // for the line being taken, so it never follows the tracking table in the same cycle.
+  logic       take_ar_next;
+  logic       take_aw_next;
+  logic [8:0] line_beats_next;
+  logic       w_ready_next;
+
+  assign take_ar_next = !busy_next && ar_full_next && (!aw_full_next || !prefer_write_next);
+  assign take_aw_next = !busy_next && aw_full_next && !take_ar_next;
+  assign line_beats_next = beats_in_line(
+      fixed_next, wrap_mask_next, remaining_next, offset_next, size_next
+  );
+  assign w_ready_next = busy_next && write_next
+      && (9'(beat_count_next) + 9'd1 < line_beats_next || !out_valid_next);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ar_ready_q <= 1'b0;
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+    end else begin
+      ar_ready_q <= !ar_full_next || take_ar_next;
+      aw_ready_q <= !aw_full_next || take_aw_next;
+      w_ready_q  <= w_ready_next;
+    end
+  end
+
+  // Burst and slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_full_q      <= 1'b0;
+      aw_full_q      <= 1'b0;
       busy_q         <= 1'b0;
       prefer_write_q <= 1'b0;
       out_valid_q    <= 1'b0;
       write_q        <= 1'b0;
-      decerr_q       <= 1'b0;
-      first_q        <= 1'b0;
-      lines_q        <= '0;
-      id_q           <= '0;
-      line_q         <= '0;
-      offset_q       <= '0;
-      remaining_q    <= '0;
-      size_q         <= '0;
       fixed_q        <= 1'b0;
       wrap_mask_q    <= '0;
-      wrap_lines_q   <= '0;
-      prot_q         <= '0;
-      cache_q        <= '0;
-      qos_q          <= '0;
-      beat_addr_q    <= '0;
+      remaining_q    <= '0;
+      offset_q       <= '0;
+      size_q         <= '0;
       beat_count_q   <= '0;
-      mask_q         <= '0;
     end else begin
-      if (line_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
+      ar_full_q      <= ar_full_next;
+      aw_full_q      <= aw_full_next;
+      busy_q         <= busy_next;
+      prefer_write_q <= prefer_write_next;
+      out_valid_q    <= out_valid_next;
+      write_q        <= write_next;
+      fixed_q        <= fixed_next;
+      wrap_mask_q    <= wrap_mask_next;
+      remaining_q    <= remaining_next;
+      offset_q       <= offset_next;
+      size_q         <= size_next;
+      beat_count_q   <= beat_count_next;
+    end
+  end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decerr_q     <= 1'b0;
+      first_q      <= 1'b0;
+      lines_q      <= '0;
+      id_q         <= '0;
+      line_q       <= '0;
+      wrap_lines_q <= '0;
+      prot_q       <= '0;
+      cache_q      <= '0;
+      qos_q        <= '0;
+      beat_addr_q  <= '0;
+      mask_q       <= '0;
+    end else begin
       // New burst
       if (take_ar || take_aw) begin
-        busy_q <= 1'b1;
-        prefer_write_q <= take_ar;
-        write_q <= take_aw;
-        decerr_q <= !node_ok;
-        first_q <= 1'b1;
-        lines_q <= burst_lines;
-        id_q <= ax.id;
-        line_q <= ax.addr[AxiAddrWidth-1:LineOffsetWidth];
-        offset_q <= start_offset;
-        remaining_q <= 9'(ax.len) + 9'd1;
-        size_q <= ax.size;
-        fixed_q <= ax.burst == BurstFixed;
-        wrap_mask_q    <= (ax.burst == BurstWrap && wrap_bytes <= 10'd64) ? 6'(wrap_bytes - 10'd1) : '0;
-        wrap_lines_q   <= (ax.burst == BurstWrap && wrap_bytes > 10'd64) ? 3'(wrap_bytes[9:6] - 4'd1) : '0;
-        prot_q <= ax.prot;
-        cache_q <= ax.cache;
-        qos_q <= ax.qos;
-        beat_addr_q <= start_offset;
-        beat_count_q <= '0;
-        mask_q <= '0;
+        decerr_q     <= !node_ok;
+        first_q      <= 1'b1;
+        lines_q      <= burst_lines;
+        id_q         <= ax.id;
+        line_q       <= ax.addr[AxiAddrWidth-1:LineOffsetWidth];
+        wrap_lines_q <= wrap_lines_new;
+        prot_q       <= ax.prot;
+        cache_q      <= ax.cache;
+        qos_q        <= ax.qos;
+        beat_addr_q  <= start_offset;
+        mask_q       <= '0;
       end
 
       // W beats inside a line
       if (w_take && !line_done) begin
-        beat_addr_q  <= beat_next;
-        beat_count_q <= beat_count_q + 6'd1;
-        mask_q       <= mask_merged;
+        beat_addr_q <= beat_next;
+        mask_q      <= mask_merged;
       end
 
       // Line handed on
       if (line_done) begin
-        out_valid_q  <= 1'b1;
-        first_q      <= 1'b0;
-        line_q       <= next_line;
-        offset_q     <= fixed_q ? offset_q : '0;
-        beat_addr_q  <= fixed_q ? offset_q : '0;
-        remaining_q  <= remaining_q - line_beats;
-        beat_count_q <= '0;
-        mask_q       <= '0;
-        if (line_is_last) begin
-          busy_q <= 1'b0;
-        end
+        first_q     <= 1'b0;
+        line_q      <= next_line;
+        beat_addr_q <= fixed_q ? offset_q : '0;
+        mask_q      <= '0;
       end
     end
   end
@@ -316,6 +390,9 @@ module cj_ep_split #(
   assert property (ar_full_q && !take_ar |=> ar_full_q && $stable(ar_q));
   a_aw_slot_held :
   assert property (aw_full_q && !take_aw |=> aw_full_q && $stable(aw_q));
+  a_ready_flags :
+  assert property (##1 ar_ready_q == (!ar_full_q || take_ar) && aw_ready_q == (!aw_full_q || take_aw)
+      && w_ready_q == (busy_q && write_q && (9'(beat_count_q) + 9'd1 < line_beats || !out_valid_q)));
   a_beats_fit :
   assert property (busy_q |-> line_beats != '0 && line_beats <= 9'd64);
   logic [BurstLinesWidth-1:0] emitted_q;

@@ -384,38 +384,31 @@ module cj_ep_target #(
   end
 
   // Memory answers
-  // B and R ready stay low until the first cycle after reset, so no answer is taken in reset
-  logic running_q;
+  // BREADY and RREADY are flops that hold the inverse of the next capture flags. They reset low
+  // and first load at the edge that ends reset, so no answer is taken in reset.
+  logic b_ready_q;
+  logic r_ready_q;
+  logic b_valid_next;
+  logic r_full_next;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  assign b_fire  = mst_resp_i.b_valid && mst_req_o.b_ready;
-  assign r_fire  = mst_resp_i.r_valid && mst_req_o.r_ready;
+  assign b_fire = mst_resp_i.b_valid && b_ready_q;
+  assign r_fire = mst_resp_i.r_valid && r_ready_q;
   assign r_first = r_fire && !mst_resp_i.r.last;
-  assign r_last  = r_fire && mst_resp_i.r.last;
+  assign r_last = r_fire && mst_resp_i.r.last;
+  assign b_valid_next = b_fire || (b_valid_q && !load_write);
+  assign r_full_next = r_last || (r_full_q && !load_read);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       r_full_q  <= 1'b0;
+      b_ready_q <= 1'b0;
+      r_ready_q <= 1'b0;
     end else begin
-      if (b_fire) begin
-        b_valid_q <= 1'b1;
-      end else if (load_write) begin
-        b_valid_q <= 1'b0;
-      end
-
-      if (r_last) begin
-        r_full_q <= 1'b1;
-      end else if (load_read) begin
-        r_full_q <= 1'b0;
-      end
+      b_valid_q <= b_valid_next;
+      r_full_q  <= r_full_next;
+      b_ready_q <= !b_valid_next;
+      r_ready_q <= !r_full_next;
     end
   end
 
@@ -521,8 +514,8 @@ module cj_ep_target #(
     mst_req_o.aw_valid = aw_valid_q;
     mst_req_o.w        = w_q;
     mst_req_o.w_valid  = w_valid_q;
-    mst_req_o.b_ready  = running_q && !b_valid_q;
-    mst_req_o.r_ready  = running_q && !r_full_q;
+    mst_req_o.b_ready  = b_ready_q;
+    mst_req_o.r_ready  = r_ready_q;
   end
 
   assign idle_o = &free_q && !hold_valid_q && !ar_valid_q && !aw_valid_q && !w_valid_q
@@ -579,6 +572,9 @@ module cj_ep_target #(
 
   a_r_two_beats :
   assert property (r_fire |-> mst_resp_i.r.last == first_seen_q[EntryWidth'(mst_resp_i.r.id)]);
+
+  a_ready_flags :
+  assert property (##1 b_ready_q == !b_valid_q && r_ready_q == !r_full_q);
 
   // Table and filter
   a_issue_has_entry :
