@@ -145,13 +145,16 @@ module cj_ep_split #(
                                                logic [8:0] remaining, logic [5:0] offset,
                                                logic [2:0] size);
     logic [6:0] room;
+    logic [8:0] beats;
     room = (7'd64 - 7'(offset)) >> size;
     if (fixed) begin
-      return 9'd1;
+      beats = 9'd1;
     end else if (wrap_mask != '0 || remaining < 9'(room)) begin
-      return remaining;
+      beats = remaining;
+    end else begin
+      beats = 9'(room);
     end
-    return 9'(room);
+    return beats;
   endfunction
 
   logic [              8:0] line_beats;
