@@ -251,19 +251,35 @@ module cj_ep_split #(
 
   // Ready flags for next cycle
   // WREADY waits for the line register to be empty before the last beat of a line, rather than
-  // for the line being taken, so it never follows the tracking table in the same cycle.
+  // for the line being taken, so it never follows the tracking table in the same cycle. The line
+  // lengths it needs come from registers, and this cycle's W beat and line handshake only choose
+  // among them, which keeps the path from WVALID to the flop short.
   logic       take_ar_next;
   logic       take_aw_next;
-  logic [8:0] line_beats_next;
+  logic [8:0] first_beats;
+  logic [8:0] following_beats;
+  logic [5:0] beats_taken;
   logic       w_ready_next;
 
   assign take_ar_next = !busy_next && ar_full_next && (!aw_full_next || !prefer_write_next);
   assign take_aw_next = !busy_next && aw_full_next && !take_ar_next;
-  assign line_beats_next = beats_in_line(
-      fixed_next, wrap_mask_next, remaining_next, offset_next, size_next
+  assign first_beats = beats_in_line(
+      ax.burst == BurstFixed, wrap_mask_new, 9'(ax.len) + 9'd1, start_offset, ax.size
   );
-  assign w_ready_next = busy_next && write_next
-      && (9'(beat_count_next) + 9'd1 < line_beats_next || !out_valid_next);
+  assign following_beats = beats_in_line(
+      fixed_q, wrap_mask_q, remaining_q - line_beats, fixed_q ? offset_q : '0, size_q
+  );
+  assign beats_taken = beat_count_q + 6'(w_take);
+
+  always_comb begin
+    if (take_ar || take_aw) begin
+      w_ready_next = take_aw && (first_beats > 9'd1 || !out_valid_next);
+    end else if (line_done) begin
+      w_ready_next = !line_is_last && write_q && following_beats > 9'd1;
+    end else begin
+      w_ready_next = busy_q && write_q && (9'(beats_taken) + 9'd1 < line_beats || !out_valid_next);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
