@@ -1,9 +1,9 @@
 // AR and AW are each taken into a one-entry slot, and every ready flag of the port is a flop
-// loaded with the value it would have next cycle, so the cluster sees no logic behind it except
-// the ENABLE gate on AWREADY and ARREADY. We walk one burst at a time from the slots, decode its node ID and split it
-// into 64-byte lines. A read line leaves at once, a write line collects its W beats into a byte
-// mask and two data words first. Consecutive beats in one line share a line request, except
-// that every FIXED beat makes its own.
+// loaded with the value it will have next cycle, so the cluster sees no logic behind it except
+// the ENABLE gate on AWREADY and ARREADY. We walk one burst at a time from the slots, decode its
+// node ID and split it into 64-byte lines. A read line leaves at once, a write line collects its
+// W beats into a byte mask and two data words first. Consecutive beats in one line share a line
+// request, except that every FIXED beat makes its own.
 module cj_ep_split #(
     parameter type axi_req_t = cj_pkg::axi_req_t
 ) (
