@@ -424,12 +424,20 @@ so response space is reserved at issue and the response class always sinks. Entr
 and while the FIFO is empty after reset a never-used counter hands out fresh indices, so we don't need an
 initialization sweep. Each allocation bumps the entry's 7-bit generation.
 
-The split (cj_ep_split) takes AR and AW into one-entry slots and starts a burst from a slot in the next cycle,
-so AWREADY and ARREADY come from the slot flags and never follow a valid. A slot takes the next request while
-its burst starts, which keeps one burst every other cycle for single-line reads as before. WREADY comes from
-the burst state alone. Before the last beat of a line it waits for the line register to be empty, instead of
-for the line being taken, so it does not follow the tracking table's ready in the same cycle. A write line
-costs two or three flits on the link anyway, so this does not limit writes.
+The split (cj_ep_split) takes AR and AW into one-entry slots and starts a burst from a slot in the next cycle.
+A slot takes the next request while its burst starts, which keeps one burst every other cycle for single-line
+reads. Before the last beat of a line WREADY waits for the line register to be empty, instead of for the line
+being taken, so it does not follow the tracking table's ready in the same cycle. A write line costs two or
+three flits on the link anyway, so this does not limit writes.
+
+AWREADY, ARREADY and WREADY are flops. The split works out its slot and burst state for the next cycle
+(``busy_next``, ``remaining_next`` and so on), loads its state registers from it, and loads each ready flop
+with the value that state will give the flag. The flags rise and fall in the same cycles as flags decoded
+from the state would, and the assertion ``a_ready_flags`` checks that they agree. For WREADY we work out
+the beat counts of the first line of the next burst and of the line after the current one from registers,
+and the W beat of the cycle only picks one of them, so WVALID does not wait for the line arithmetic. The only
+gate between a flop and an initiator pin is the AND of AWREADY and ARREADY with ``CTRL.ENABLE`` (see
+`Endpoint timing`_).
 
 Per AXI ID and direction, entries form a linked list in issue order. The list gives the order in which
 responses are returned and lets a burst be followed from line to line.
@@ -460,6 +468,12 @@ heads its ID's list. Ready read bursts go on one queue and ready write bursts on
 the table and R backpressure never holds B back. R returns one burst at a time, one beat per cycle, following
 the list from line to line until RLAST. B carries the worst response of the burst's lines.
 
+Both channels leave from flops. The oldest R beat waits in an output register with a three-entry FIFO behind
+it, four beats in all, which is what the read pipeline counts against before it issues a beat. A beat that
+finds the FIFO empty and the register free or draining goes straight into the register, so it is on the pins
+in the cycle after its data leaves the memory. B answers wait in a two-entry cj_skid, whose output register
+drives the pins.
+
 Take read burst X of ID 1 over lines e1 and e2, and burst Y of ID 2 over line f1, with responses arriving
 e1, f1, e2. Y becomes ready first and is returned. X becomes ready only when e2 completes, and is then returned
 whole.
@@ -474,8 +488,10 @@ port. The response packet goes back to the request's source with its tag.
 
 The memory may interleave read data of different IDs, so the first beat of every read is written into a
 64 x 256 register file (cj_rf_1r1w) at its ID. The last beat reads it back in the cycle it is taken and
-waits with it in one output register until the response packet is loaded. R ready is low while that
-register is full.
+waits with it in one output register until the response packet is loaded. RREADY is low while that
+register is full, and BREADY while a captured B waits in the same way. Both are flops that load the inverse
+of the next full flag, and AR, AW and W leave from their request registers, so every output of the memory
+port comes from a flop.
 
 Network interface
 ~~~~~~~~~~~~~~~~~
@@ -540,17 +556,18 @@ A few cases needed thought:
   the section busy, so a W beat that leads its AW simply waits.
 * The split, the reorder buffer and the target side raise their ready flags in the first cycle after reset,
   which takes one clock edge. Every gate is held open during reset and for one cycle after it, using one
-  start flop on the free-running clock that cj_endpoint keeps and hands to the initiator. The split takes
-  that flop for its AWREADY and ARREADY too, in place of a start flop of its own. The gates are open in reset for the same reason as the
-  column-buffer gates, so that a reset held from time zero reaches the flops in simulation.
+  start flop on the free-running clock that cj_endpoint keeps and hands to the initiator. The ready flops of
+  the split and the target side reset low and load their first value at that same edge, so they need no
+  start flop of their own. The gates are open in reset for the same reason as the column-buffer gates, so
+  that a reset held from time zero reaches the flops in simulation.
 * The bellow of the reorder data memory can keep a write for one cycle after the last data flit, with
   nothing else pending. A write can only sit in the bellow if the cycle before had a write or a read. A read
   is still visible as ``meta_valid_q``, and we register the last write valid (``write_last_q``) for the other
   case.
 * A stalled R or B channel (VALID high, READY low) does not hold the reorder buffer's clock. Its queues move
   only on the master's ready, which is part of the enable.
-* The target side is not clocked while it only waits for the memory. BVALID and RVALID wake it, and BREADY and
-  RREADY come from state that was already correct when the gate closed.
+* The target side is not clocked while it only waits for the memory. BVALID and RVALID wake it, and the
+  BREADY and RREADY flops were already correct when the gate closed.
 * The link has no ready. A flit or credit that arrives at a gated network interface opens the gate in the
   cycle it is on the pins, so it is taken exactly as on an ungated interface.
 
@@ -734,25 +751,42 @@ cj_regs (+250 ps) and ``link_up_i`` through the input port to its clock-gate ena
 Endpoint timing
 ~~~~~~~~~~~~~~~
 
-The split used to raise AWREADY and ARREADY from AWVALID and ARVALID, and WREADY from WVALID, in the same
-cycle, so a path ran from ``slv_req_i`` through the burst pick to ``slv_resp_o``. With both port budgets it
-had 520 ps, and it passed by 41 ps in the earlier flow and by 18 ps after repair. The split now takes AR and
-AW into slots (see `Request side and tracking table`_), and the endpoint's report lists no pair of AXI buses
-joined by a combinational path. The only pass-through left is ``cfg_i`` to ``slv_resp_o`` (the enable into the
-ready flags), with 1,404 ps to spare.
+Every AXI output of cj_endpoint leaves from a flop, AWREADY and ARREADY through the ENABLE gate below (see
+`Request side and tracking table`_, `Reorder buffer`_ and `Target side`_). So do ``tx_flit_o``,
+``rx_credit_o`` and the event outputs, and a cluster and its memory can be wired to the endpoint directly. ``drained_o`` is decoded from flops of the three sections
+and depends on no input. The report of the endpoint lists one pair of buses that are still joined by a
+combinational path:
 
-================  =================  ===================  ===========  =================================================
-Netlist           Cells              Area                 Worst slack  Worst path
-================  =================  ===================  ===========  =================================================
-before the slots  249,827 / 288,862  61,134 / 65,026 µm²  +18 ps       ``slv_req_i`` through the split to ``slv_resp_o``
-with the slots    250,412 / 289,494  61,233 / 65,131 µm²  +307 ps      ``estimate_i`` to the inject stage
-================  =================  ===================  ===========  =================================================
+===========================  ===========  ===========================================================
+Path                         Slack        Reason
+===========================  ===========  ===========================================================
+``cfg_i`` to ``slv_resp_o``  +1,512 ps    AWREADY and ARREADY are ANDed with ``CTRL.ENABLE``, which
+                                          comes straight from a cj_regs flop. A copy of ENABLE in the
+                                          endpoint would make it act a cycle later than the register
+                                          rules allow, and the gated request side would have to open
+                                          its clock on every change of ENABLE to keep the copy true.
+===========================  ===========  ===========================================================
 
-Cells and area are given from Yosys and after repair. The first row is ``make synth SYN_TOP=cj_endpoint
-SYN_FILES=rtl/endpoint.f SYN_TIMING_ONLY=1`` on a netlist mapped from the RTL before the change, the second
-the same target in full. No endpoint fails in either run (46,340 and 46,502 timed endpoints). The split's
-ready flags now reach ``slv_resp_o`` with 623 ps to spare. ``estimate_i`` leaves the broadcast flops of
-cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
+=========================  =================  ===================  ===========  ===============  ========================================
+Netlist                    Cells              Area                 Worst slack  ``slv_resp_o``   Worst path
+=========================  =================  ===================  ===========  ===============  ========================================
+decoded ready flags        267,285 / 308,736  64,265 / 68,464 µm²  +311 ps      +612 ps          ``estimate_i`` to the inject stage
+registered AXI outputs     266,533 / 307,976  64,226 / 68,422 µm²  +240 ps      +1,420 ps        ``estimate_i`` to the inject stage
+=========================  =================  ===================  ===========  ===============  ========================================
+
+Both rows are ``make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f``, the first on the RTL with the
+ready flags decoded from state, the second on the RTL described above. Cells and area are given from Yosys
+and after repair. No endpoint fails in either run (50,897 and 50,900 timed endpoints). The slack of
+``slv_resp_o`` is against the 1,042 ps left for the outside, so its worst bit (AWREADY behind the ENABLE
+gate) now arrives 142 ps into the cycle. ``mst_req_o`` went from +1,376 ps to +1,416 ps. The paths from
+``slv_req_i`` into the split's state registers got longer (worst +1,120 ps before, +941 ps now, against
+1,562 ps), because the W beat now also steers the ready flops. ``estimate_i`` leaves the broadcast flops
+of cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
+
+The second run leaves 16 pins with a slew at most 1.2 ps over the 320 ps limit after repair, where the first
+left none. They sit on two bits of ``mst_resp_i``, input-port nets that fan out to seven gates of the target
+side, and ``repair_design`` does not buffer ports. Their slew comes from the BUFx2 that the SDC assumes as
+the driver of every input, so a real driver or the port buffering of a placed flow removes them.
 
 Router timing
 ~~~~~~~~~~~~~

@@ -72,8 +72,8 @@ models of the endpoint ordering protocol) run outside CI.
 | Register-to-register slack, VC allocation with all 32 credit managers (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +157 ps on the loop from the ready bits through the output pick and draw back into them | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Register-to-register slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met, 0 register endpoints failing, the drain into the transmit register +829 ps | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
 | Register-to-register slack, cj_switch_alloc alone | no negative slack at 2,604 ps | met, worst +122 ps from `send_i` into the head picks | `make synth SYN_TOP=cj_switch_alloc SYN_FILES=rtl/router.f` |
-| Setup slack, cj_endpoint (289,494 cells after repair_design) | no negative slack at 2,604 ps | met, worst +307 ps, measured before the cut-through change of its network interface | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
-| Setup slack across cj_endpoint and cj_regs (cj_syn_counters) | no negative slack at 2,604 ps | met, event flops to counters +1,590 ps, measured before the cut-through change | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
+| Setup slack, cj_endpoint (307,976 cells after repair_design) | no negative slack at 2,604 ps | met, worst +240 ps from `estimate_i` into injection staging, every AXI output from a flop, one pass-through left (`cfg_i` to `slv_resp_o`, +1,512 ps) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
@@ -98,7 +98,6 @@ testing or reading the RTL, with its reason.
 - cj_router and cj_dfr have not been synthesized whole since the cut-through change. At about 5 KB of OpenROAD memory per cell, the router (about 4.2 million cells) needs about 24 GB and cj_dfr about 35 GB, beyond this 24 GB machine, so the figures above are per unit and per slice.
 - Pass-through paths are timed only against the unit budget of 520 ps: `va_grant_i` and `send_i` to `sa_grant_o` in cj_switch_alloc (-248 ps), `cand_i` to `request_port_o` in cj_vc_alloc (-133 ps) and `time_i` to the output port's clock enable (-526 ps). Their sources and sinks are flops in the router, and the joined paths have not been timed.
 - In cj_syn_alloc the clock enable of an output's credit manager follows its draw and arrives 2,397 ps into the cycle, which leaves about 200 ps for the clock gate's setup. That margin has not been checked against the gate's own setup time.
-- cj_endpoint and cj_syn_counters were last timed before the endpoint's injection and ejection changed for cut-through.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link.
