@@ -784,8 +784,8 @@ gate) now arrives 142 ps into the cycle. ``mst_req_o`` went from +1,376 ps to +1
 of cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
 
 The second run leaves 16 pins with a slew at most 1.2 ps over the 320 ps limit after repair, where the first
-left none. They sit on two bits of ``mst_resp_i``, input-port nets that fan out to seven gates of the target
-side, and ``repair_design`` does not buffer ports. Their slew comes from the BUFx2 that the SDC assumes as
+left none. They sit on two RID bits of ``mst_resp_i``, input-port nets that fan out to seven gates of the
+first-beat register file and response flags in the target side, and ``repair_design`` does not buffer ports. Their slew comes from the BUFx2 that the SDC assumes as
 the driver of every input, so a real driver or the port buffering of a placed flow removes them.
 
 Router timing
