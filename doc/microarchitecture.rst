@@ -1128,10 +1128,14 @@ VC output pick, draw, credit manager enable, output clock gate             +119 
 
 The -14 ps of the first path came from the path hint that the picks read (``path_open``), which waited
 for the avoid flag of the body flit in progress. The hint now assumes that a tail that is present leaves,
-and if its bank holds it back the final grant sees the lock and the pick behind it loses one cycle. In
+and if its bank holds it back the final grant sees the lock and the pick behind it loses that cycle. The
+pick repeats every cycle that the bellow keeps avoiding the tail's bank, which lasts while the same input
+receives a write to that bank every cycle, so a second head of the same row for an idle output can wait
+until the tail leaves or until it turns urgent after 15 cycles. Data and order are not affected. In
 cj_switch_alloc alone the logic from the avoid flags to the pick registers went from 1,240 ps to 855 ps
-with it (an OpenSTA query on the repaired netlist), but the slice has not been run again. ``request_port_o`` misses its unit budget but has more
-than a nanosecond to spare between the input lists and the idle timer, so it was left as it is.
+with it (an OpenSTA query on the repaired netlist), but the slice has not been run again.
+``request_port_o`` misses its unit budget but has more than a nanosecond to spare between the input lists
+and the idle timer, so it was left as it is.
 
 The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
 SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at
