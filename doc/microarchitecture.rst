@@ -912,31 +912,41 @@ the driver of every input, so a real driver or the port buffering of a placed fl
 Router timing
 ~~~~~~~~~~~~~
 
-The whole router was mapped and repaired with the per-module flow on the RTL of this branch. The figures
-are sums over the module runs, each module counted once per instance:
+``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` maps and repairs the whole router with the
+per-module flow. The figures are sums over the module runs, each module counted once per instance:
 
 ==========================  ===================  ===================
 Figure                      From Yosys           After repair
 ==========================  ===================  ===================
-cells                       4,217,415            4,870,069
-area (cells and macros)     754,507 µm²          827,884 µm²
-max slew violations         21,776               59
-max capacitance violations  67                   0
+cells                       4,220,556            4,875,237
+area (cells and macros)     755,810 µm²          829,595 µm²
+max slew violations         22,014               59 in the module runs, 4,432 in the joined netlist
+max capacitance violations  93                   0
 ==========================  ===================  ===================
 
-The 59 slew violations left are all in the top module of cj_router and have not been traced yet.
-The largest single repairs were cj_vc_alloc (110,735 cells, 33 minutes and 1.0 GB), the top of cj_router
-(12 minutes and 1.0 GB, with 23,016 port bits and 133 child instances) and cj_crossbar (31 minutes and
-0.7 GB, because every one of the 8,417 row-bus bits fans out to 32 column buffers and gets a buffer
-tree). All ran beside other jobs on a loaded machine, five to eight at a time, at most 1.0 GB together in the last runs.
-The OpenSTA step of the whole router passed 16.4 GB (about 3.4 KB per cell) and runs under the shared
-lock. It found a worst slack of -319 ps and a total of -75,483 ps, with 1,343 of 768,212 endpoints failing in
-13 kinds, and 4,119 slew violations in the joined netlist, where a child's real output drive differs from the
-BUFx2 of its model. The failing kinds end in ``wake_event_o`` (-319 ps, 32 endpoints), the epoch counts of
-the input ports (-175 ps, 487, and the stale flags -72 ps, 47), the registers of the switch input picks
-(-78 to -89 ps, 639 in eight kinds) and the sequence numbers of the crossbar outputs and column buffers
-(-91 ps, 83, and -60 ps, 55). The start modules of their worst paths go to ``summary.md`` in the build
-folder with the 30 worst kinds.
+The 59 slew violations left by the module runs are all in the top module of cj_router and have not been
+traced. In the joined netlist OpenSTA counts 4,432, because each child enters its parent's repair with the
+drive of a BUFx2 and its real output drive differs. On a machine shared with a CI run, mapping took 13
+minutes, the repairs 34 minutes (cj_crossbar and cj_vc_alloc about half an hour each, because every row-bus
+bit fans out to 32 column buffers) and the OpenSTA step 16 minutes at a peak of 16.4 GB (about 3.4 KB per
+cell), so that step runs under ``SYN_LOCK``.
+
+The router misses the clock by 79 ps. The total is -4,925 ps, and 150 of 769,812 endpoints fail, all in
+two kinds: the sequence numbers of the crossbar outputs (-79 ps, 89 endpoints) and the first stage of the
+column buffers (-49 ps, 61). Both worst paths start at ``rx_flit_i``, which the SDC gives 1,042 ps outside
+the block, pass the bank-avoid flag that the input port forms for the bellow from the flit on the pins, and
+reach the sequence registers through the switch grant. The next kinds are
+``wake_event_o`` (+47 ps, from the re-evaluation table of cj_ugal through the head report and the busy flag)
+and the pool counts of the credit managers (+105 ps, from the link guard's state). Fixing the two failing
+kinds means taking the avoid decision from the receive register, which costs a cycle on the progressive hop
+that is already at the 10-cycle limit, or removing about 80 ps between the avoid flag and the crossbar's
+sequence numbers.
+
+The RTL before this round of timing changes gave -319 ps and -75,483 ps, with 1,343 of 768,212 endpoints
+failing in 13 kinds: ``wake_event_o`` (-319 ps), the epoch counts and stale flags of the input ports (-175 ps
+and -72 ps), the registers of the switch input picks (-78 to -89 ps) and the same two crossbar kinds (-91 ps
+and -60 ps). The changes described under `Allocation timing`_, `Output side timing`_ and the input port
+removed all but the crossbar kinds.
 
 cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
 300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
