@@ -80,9 +80,9 @@ models of the endpoint ordering protocol) run outside CI.
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
 | Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent, at most two waived | 27 of 30 killed, M014 and M028 proved equivalent, M023 waived with its reason | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each | 100% of 2,174 lines and 100% of 900 branches in `rtl/`, 72 of 74 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | 100% of 2,236 lines and 100% of 910 branches in `rtl/`, 72 of 74 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed | `make gatecheck` |
-| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 25.8 minutes of wall time and 142 of CPU time, passed, with another group build running beside it | `.ci/run` |
+| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 42.5 minutes of wall time and 229 of CPU time, passed (aim missed, see known issues) | `.ci/run` |
 | Endpoint ordering models | no error | 4,869,094 and 797,522 states, no error | `make model` |
 
 ## Known issues
@@ -118,4 +118,5 @@ testing or reading the RTL, with its reason.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
+- CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
