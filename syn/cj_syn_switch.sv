@@ -29,8 +29,7 @@ module cj_syn_switch #(
     input cj_pkg::send_t [NumPorts-1:0] send_i,
     input logic [NumPorts-1:0] avoid_valid_i,
     input logic [NumPorts-1:0] avoid_bank_i,
-    input logic [NumPorts-1:0] rx_head_valid_i,
-    input logic [NumPorts-1:0][cj_pkg::PortWidth-1:0] rx_head_port_i,
+    input logic [NumPorts-1:0][NumPorts-1:0] rx_head_ports_i,
     input logic [NumPorts-1:0][NumVcs-1:0] ready_i,
     input logic [NumRows-1:0][NumPorts-1:0] col_free_i,
     input cj_pkg::flit_t [NumPorts-1:0] row_flit_i,
@@ -51,18 +50,17 @@ module cj_syn_switch #(
   localparam int unsigned Row = FirstPort / RowPorts;
 
   // Flops standing in for the rest of the router
-  logic        [StampWidth-1:0]                time_q;
-  ugal_table_t                                 reeval_q;
-  logic        [  NumPorts-1:0]                port_down_q;
-  vc_cand_t    [  NumPorts-1:0][   NumVcs-1:0] cand_q;
-  send_t       [  NumPorts-1:0]                send_q;
-  logic        [  NumPorts-1:0]                avoid_valid_q;
-  logic        [  NumPorts-1:0]                avoid_bank_q;
-  logic        [  NumPorts-1:0]                rx_head_valid_q;
-  logic        [  NumPorts-1:0][PortWidth-1:0] rx_head_port_q;
-  logic        [  NumPorts-1:0][   NumVcs-1:0] ready_q;
-  logic        [   NumRows-1:0][ NumPorts-1:0] col_free_q;
-  flit_t       [  NumPorts-1:0]                row_flit_q;
+  logic        [StampWidth-1:0]               time_q;
+  ugal_table_t                                reeval_q;
+  logic        [  NumPorts-1:0]               port_down_q;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0] cand_q;
+  send_t       [  NumPorts-1:0]               send_q;
+  logic        [  NumPorts-1:0]               avoid_valid_q;
+  logic        [  NumPorts-1:0]               avoid_bank_q;
+  logic        [  NumPorts-1:0][NumPorts-1:0] rx_head_ports_q;
+  logic        [  NumPorts-1:0][  NumVcs-1:0] ready_q;
+  logic        [   NumRows-1:0][NumPorts-1:0] col_free_q;
+  flit_t       [  NumPorts-1:0]               row_flit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,8 +71,7 @@ module cj_syn_switch #(
       send_q          <= '0;
       avoid_valid_q   <= '0;
       avoid_bank_q    <= '0;
-      rx_head_valid_q <= '0;
-      rx_head_port_q  <= '0;
+      rx_head_ports_q <= '0;
       ready_q         <= '0;
       col_free_q      <= '0;
       row_flit_q      <= '0;
@@ -86,8 +83,7 @@ module cj_syn_switch #(
       send_q          <= send_i;
       avoid_valid_q   <= avoid_valid_i;
       avoid_bank_q    <= avoid_bank_i;
-      rx_head_valid_q <= rx_head_valid_i;
-      rx_head_port_q  <= rx_head_port_i;
+      rx_head_ports_q <= rx_head_ports_i;
       ready_q         <= ready_i;
       col_free_q      <= col_free_i;
       row_flit_q      <= row_flit_i;
@@ -95,46 +91,43 @@ module cj_syn_switch #(
   end
 
   // Router signals, real for the row and the output, flops elsewhere
-  vc_cand_t    [NumPorts-1:0][   NumVcs-1:0] cand;
-  vc_cand_t    [NumPorts-1:0][   NumVcs-1:0] sa_cand;
-  send_t       [NumPorts-1:0]                send;
-  logic        [NumPorts-1:0]                avoid_valid;
-  logic        [NumPorts-1:0]                avoid_bank;
-  logic        [NumPorts-1:0]                rx_head_valid;
-  logic        [NumPorts-1:0][PortWidth-1:0] rx_head_port;
-  logic        [NumPorts-1:0][   NumVcs-1:0] ready;
-  logic        [ NumRows-1:0][ NumPorts-1:0] col_free;
-  flit_t       [NumPorts-1:0]                row_flit;
-  in_grant_t   [NumPorts-1:0]                va_offer;
-  in_grant_t   [NumPorts-1:0]                va_grant;
-  in_grant_t   [NumPorts-1:0]                sa_grant;
-  xbar_grant_t [ NumRows-1:0][ NumPorts-1:0] xbar_grant;
-  logic        [NumPorts-1:0][   NumVcs-1:0] draw;
-  logic        [NumPorts-1:0][          1:0] draw_length;
-  logic        [NumPorts-1:0]                draw_valid;
-  logic        [NumPorts-1:0]                request_port;
-  logic        [NumPorts-1:0]                alloc_clk;
-  logic        [NumPorts-1:0]                va_active;
-  logic        [NumPorts-1:0]                sa_active;
-  logic        [ NumRows-1:0]                column_free;
-  logic        [  NumVcs-1:0]                output_ready;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] cand;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] sa_cand;
+  send_t       [NumPorts-1:0]               send;
+  logic        [NumPorts-1:0]               avoid_valid;
+  logic        [NumPorts-1:0]               avoid_bank;
+  logic        [NumPorts-1:0][NumPorts-1:0] rx_head_ports;
+  logic        [NumPorts-1:0][  NumVcs-1:0] ready;
+  logic        [ NumRows-1:0][NumPorts-1:0] col_free;
+  flit_t       [NumPorts-1:0]               row_flit;
+  in_grant_t   [NumPorts-1:0]               va_offer;
+  in_grant_t   [NumPorts-1:0]               va_grant;
+  in_grant_t   [NumPorts-1:0]               sa_grant;
+  xbar_grant_t [ NumRows-1:0][NumPorts-1:0] xbar_grant;
+  logic        [NumPorts-1:0][  NumVcs-1:0] draw;
+  logic        [NumPorts-1:0][         1:0] draw_length;
+  logic        [NumPorts-1:0]               draw_valid;
+  logic        [NumPorts-1:0]               request_port;
+  logic        [NumPorts-1:0]               alloc_clk;
+  logic        [NumPorts-1:0]               va_active;
+  logic        [NumPorts-1:0]               sa_active;
+  logic        [ NumRows-1:0]               column_free;
+  logic        [  NumVcs-1:0]               output_ready;
 
-  vc_cand_t    [RowPorts-1:0][   NumVcs-1:0] port_cand;
-  send_t       [RowPorts-1:0]                port_send;
-  logic        [RowPorts-1:0]                port_avoid_valid;
-  logic        [RowPorts-1:0]                port_avoid_bank;
-  logic        [RowPorts-1:0]                port_head_valid;
-  logic        [RowPorts-1:0][PortWidth-1:0] port_head_port;
-  flit_t       [RowPorts-1:0]                port_flit;
-  logic        [RowPorts-1:0]                input_active;
+  vc_cand_t    [RowPorts-1:0][  NumVcs-1:0] port_cand;
+  send_t       [RowPorts-1:0]               port_send;
+  logic        [RowPorts-1:0]               port_avoid_valid;
+  logic        [RowPorts-1:0]               port_avoid_bank;
+  logic        [RowPorts-1:0][NumPorts-1:0] port_head_ports;
+  flit_t       [RowPorts-1:0]               port_flit;
+  logic        [RowPorts-1:0]               input_active;
 
   always_comb begin
     cand          = cand_q;
     send          = send_q;
     avoid_valid   = avoid_valid_q;
     avoid_bank    = avoid_bank_q;
-    rx_head_valid = rx_head_valid_q;
-    rx_head_port  = rx_head_port_q;
+    rx_head_ports = rx_head_ports_q;
     ready         = ready_q;
     col_free      = col_free_q;
     row_flit      = row_flit_q;
@@ -143,8 +136,7 @@ module cj_syn_switch #(
       send[FirstPort+k]          = port_send[k];
       avoid_valid[FirstPort+k]   = port_avoid_valid[k];
       avoid_bank[FirstPort+k]    = port_avoid_bank[k];
-      rx_head_valid[FirstPort+k] = port_head_valid[k];
-      rx_head_port[FirstPort+k]  = port_head_port[k];
+      rx_head_ports[FirstPort+k] = port_head_ports[k];
       row_flit[FirstPort+k]      = port_flit[k];
     end
     ready[Output] = output_ready;
@@ -183,8 +175,7 @@ module cj_syn_switch #(
         .va_grant_i     (va_grant[FirstPort+k]),
         .sa_grant_i     (sa_grant[FirstPort+k]),
         .xbar_flit_o    (port_flit[k]),
-        .rx_head_valid_o(port_head_valid[k]),
-        .rx_head_port_o (port_head_port[k]),
+        .rx_head_ports_o(port_head_ports[k]),
         .drop_o         (drop_o[k]),
         .conflict_o     (conflict_o[k]),
         .empty_o        (empty_o[k]),
@@ -347,9 +338,7 @@ module cj_syn_switch #(
   always_comb begin
     head_waiting = 1'b0;
     for (int i = 0; i < NumPorts; i++) begin
-      if (rx_head_valid[i] && 32'(rx_head_port[i]) == Output) begin
-        head_waiting = 1'b1;
-      end
+      head_waiting = head_waiting | rx_head_ports[i][Output];
     end
   end
 
@@ -359,6 +348,7 @@ module cj_syn_switch #(
       .Cfg(Cfg)
   ) u_output_port (
       .clk_i        (output_clk),
+      .timer_clk_i  (clk_i),
       .rst_ni       (rst_ni),
       .idle_time_i  (cfg_i.idle_time),
       .time_i       (time_q),
