@@ -2,6 +2,15 @@
 // The array is split into banks of at most MacroBits so that synthesis never
 // sees one memory above its size limit. Every bank is read combinationally and
 // the selected word is registered, so the caller sees one read port.
+
+// Synthesis always takes the macros. CJ_RAM_MACROS selects them in simulation, with the models of
+// dv/common/macros.
+`ifdef SYNTHESIS
+`define CJ_RF_1R1W_MACROS
+`elsif CJ_RAM_MACROS
+`define CJ_RF_1R1W_MACROS
+`endif
+
 module cj_rf_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 16,
@@ -27,7 +36,7 @@ module cj_rf_1r1w #(
   logic [Banks-1:0][Width-1:0] bank_word;
   logic [Width-1:0]            rdata_q;
 
-`ifdef SYNTHESIS
+`ifdef CJ_RF_1R1W_MACROS
   // Arrays above MacroBits become tiles of a register-file macro, whose read data is registered
   // inside. Up to 64 words take fakeregfile_64x64 and deeper arrays fakeregfile_128x64, and the last
   // tile row may be partly unused. The tile row of a read is registered beside it to pick the word
@@ -184,3 +193,5 @@ module cj_rf_1r1w #(
 `endif
 
 endmodule
+
+`undef CJ_RF_1R1W_MACROS

@@ -1,4 +1,13 @@
 // Single-port SRAM wrapper
+
+// Synthesis always takes the macros. CJ_RAM_MACROS selects them in simulation, with the models of
+// dv/common/macros.
+`ifdef SYNTHESIS
+`define CJ_SRAM_SP_MACROS
+`elsif CJ_RAM_MACROS
+`define CJ_SRAM_SP_MACROS
+`endif
+
 module cj_sram_sp #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
@@ -22,7 +31,7 @@ module cj_sram_sp #(
     $fatal(1, "cj_sram_sp: no fakeram7 macro for %0d x %0d", Depth, Width);
   end
 
-`ifdef SYNTHESIS
+`ifdef CJ_SRAM_SP_MACROS
   localparam bit UseFlops = !UseMacro;
 
   if (UseMacro && Shape256x256) begin : g_macro_256x256
@@ -79,3 +88,5 @@ module cj_sram_sp #(
 `endif
 
 endmodule
+
+`undef CJ_SRAM_SP_MACROS
