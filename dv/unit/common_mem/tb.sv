@@ -214,7 +214,7 @@ endmodule
 module tb;
 
   localparam int unsigned Cycles = 20000;
-  localparam int unsigned Harnesses = 7;
+  localparam int unsigned Harnesses = 8;
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
@@ -319,6 +319,20 @@ module tb;
       .errors    (errors[6]),
       .collisions(collisions[6]),
       .done      (done[6])
+  );
+
+  // Two tile columns of 64 words in the macro variant, the upper one half used
+  rf_harness #(
+      .Depth(64),
+      .Width(80)
+  ) h_rf64x80 (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .cycles    (Cycles),
+      .checks    (checks[7]),
+      .errors    (errors[7]),
+      .collisions(collisions[7]),
+      .done      (done[7])
   );
 
   // Watchdog
