@@ -17,7 +17,7 @@ export CCACHE_NOHASHDIR := 1
 
 # The check scripts run their work as sub-makes. Under make -j they share its job
 # slots, so make -j8 lint test elab mutants keeps eight jobs busy in all four.
-.PHONY: all lint test test-product elab synth model mutants formal coverage clean
+.PHONY: all lint test test-product elab synth netlist model mutants formal coverage clean
 
 all: lint test elab
 
@@ -44,6 +44,9 @@ elab:
 synth:
 	@syn/synth.sh $(BUILD)/synth
 
+netlist:
+	@scripts/netlist.sh $(BUILD)/netlist
+
 model:
 	@scripts/model.sh $(BUILD)/model
 
@@ -65,13 +68,9 @@ endif
 coverage:
 	@python3 scripts/coverage.py $(BUILD)/tests $(BUILD)/coverage $(TESTS)
 
-# Asked for together with elab, the check waits for it and reads its cj_dfr netlist
 .PHONY: gatecheck
-ifneq ($(filter elab,$(MAKECMDGOALS)),)
-gatecheck: elab
-endif
 gatecheck:
-	@scripts/gatecheck.sh $(BUILD)/gatecheck $(BUILD)/elab
+	@scripts/gatecheck.sh $(BUILD)/gatecheck
 
 clean:
 	rm -rf $(BUILD)

@@ -37,6 +37,13 @@ LATCHES = {"$dlatch", "$adlatch", "$dlatchsr", "$sr"}
 HARMLESS = {"$meminit_v2", "$meminit", "$scopeinfo"}
 SCOPE_INDEX = r"\[\d+\](?=\.)"
 
+# RAM macros, read as black boxes: clock pin, enable pin and role of each port
+MACRO = re.compile(r"(fakeram7|fakeregfile)_(\d+)x(\d+)")
+MACRO_PORTS = {
+    "fakeram7": [("clk", "ce_in", "array")],
+    "fakeregfile": [("wclk", "wen_in", "array"), ("rclk", "ren_in", "read port")],
+}
+
 
 def base_name(module):
     return module.split("$", 1)[0] if not module.startswith("$") else module
@@ -51,6 +58,7 @@ class Netlist:
         self.names = {}
         self.resolved = {}
         self.problems = []
+        self.macros = 0
 
     # Driver of every bit of one module
     def module_drivers(self, name):
@@ -161,7 +169,7 @@ class Walker:
                 self.instances[child] = kind
                 if base_name(kind) != GATE:
                     self.collect(child, kind)
-            elif not kind.startswith("$"):
+            elif not kind.startswith("$") and not MACRO.fullmatch(kind):
                 self.netlist.problems.append(f"black box {kind} at {'.'.join(path + (cell_name,))}")
 
     # Global source of a clock port bit of an instance: root, a gate instance, or a fault
@@ -228,6 +236,13 @@ def flops_of(netlist, module_name):
                 label = netlist.enable_name(module_name, next(bit for bit in enables if bit != "1"))
             register = f"{memory} ({'read port' if reading else 'array'})"
             found.append((register, bits, connections["CLK"][0], label))
+        elif MACRO.fullmatch(kind) and kind in netlist.modules:
+            family, words, width = MACRO.fullmatch(kind).groups()
+            for clock, enable, role in MACRO_PORTS[family]:
+                bits = int(words) * int(width) if role == "array" else int(width)
+                label = netlist.enable_name(module_name, connections[enable][0])
+                found.append((f"{cell_name} ({kind} {role})", bits, connections[clock][0], label))
+            netlist.macros += 1
         elif kind in LATCHES:
             netlist.problems.append(f"latch {cell_name} in {base_name(module_name)}")
         elif kind.startswith("$") and kind not in HARMLESS and (
@@ -304,6 +319,10 @@ def main():
             row["bits"] += bits
             row["enables"].add(re.sub(SCOPE_INDEX, "[*]", enable) if enable else "none")
 
+    # The RAM wrappers must have taken their macro variant
+    if netlist.macros == 0:
+        netlist.problems.append("no RAM macro found, so the wrappers were read as flops")
+
     # Every listed structure must be there at its specified width
     for entry in LISTED:
         owners = [owner for (each, owner) in listed_bits if each == entry]
@@ -314,7 +333,8 @@ def main():
                 netlist.problems.append(f"{entry[3]} has {listed_bits[(entry, owner)]} bits, expected {entry[2]}")
 
     print("== Instances")
-    print(f"instances {len(walker.instances)}, clock gates {counts[GATE]}, modules {len(counts)}")
+    macros = sum(count for module, count in counts.items() if MACRO.fullmatch(module))
+    print(f"instances {len(walker.instances)}, clock gates {counts[GATE]}, RAM macros {macros}, modules {len(counts)}")
     print()
     print("== Flop bits by clock")
     for kind in ("gated", "root listed", "root enable", "root FAIL", "other"):

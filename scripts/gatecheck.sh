@@ -2,8 +2,7 @@
 # Lists the flops of cj_dfr outside every clock gate and fails on unlisted ones that load every cycle
 set -euo pipefail
 
-out=${1:?usage: gatecheck.sh build-folder [elab-folder]}
-elab=${2:-}
+out=${1:?usage: gatecheck.sh build-folder}
 export TMPDIR=/tmp
 TIMEFORMAT='%R %U %S'
 
@@ -15,28 +14,25 @@ fail() {
 command -v yosys > /dev/null || fail "yosys not found"
 command -v python3 > /dev/null || fail "python3 not found"
 [ -f rtl/cj_dfr.f ] || fail "no file list rtl/cj_dfr.f"
+libs=${FLOW_HOME:-/FLOW_HOME-not-set}/platforms/asap7/lib/NLDM
+macros=""
+for macro in fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64; do
+  [ -f "$libs/$macro.lib" ] || fail "no Liberty view $libs/$macro.lib"
+  macros="$macros $libs/$macro.lib"
+done
 mkdir -p "$out"
 rm -f "$out/cj_dfr.json" "$out/report.txt" "$out/time"
 
-# Netlist source
-# make elab keeps cj_dfr as it stands after proc, with the same read_slang options as
-# here. We take it when it is newer than every RTL file, which saves reading the RTL again.
-read="read_slang --best-effort-hierarchy --unroll-limit=100000 -U SYNTHESIS --ignore-assertions --ignore-timing \
-  -f rtl/cj_dfr.f --top cj_dfr; hierarchy -check -top cj_dfr; proc"
-slang_log=$out/yosys.log
-if [ -n "$elab" ] && [ -s "$elab/cj_dfr.il" ] && [ -z "$(find rtl -newer "$elab/cj_dfr.il" -print -quit)" ]; then
-  read="read_rtlil $elab/cj_dfr.il"
-  slang_log=$elab/cj_dfr.log
-  echo "gatecheck: reading $elab/cj_dfr.il from make elab"
-fi
-
 # Elaboration
-# SYNTHESIS stays undefined, so the RAM wrappers keep their flop models and their
-# storage is checked too. opt_clean must run before opt_dff: read_slang leaves an
-# alias between a feedback mux and its flop, and opt_dff finds no enable through it.
-{ time yosys -q -l "$out/yosys.log" -p "$read; opt_clean; opt_dff; write_json $out/cj_dfr.json" > /dev/null 2>&1 \
-    || true; } 2> "$out/time"
-grep -q 'Build succeeded: 0 errors, 0 warnings' "$slang_log" || fail "slang did not build cleanly, see $slang_log"
+# CJ_RAM_MACROS gives the RAM wrappers their macro variant, as in synthesis, and the macros come in
+# as black boxes from their Liberty views. SYNTHESIS stays undefined, so the clock gate keeps its
+# latch model, which the script recognizes by name. opt_clean must run before opt_dff: read_slang
+# leaves an alias between a feedback mux and its flop, and opt_dff finds no enable through it.
+{ time yosys -q -l "$out/yosys.log" -p "read_liberty -lib $macros; \
+    read_slang --best-effort-hierarchy --unroll-limit=100000 -U SYNTHESIS -D CJ_RAM_MACROS --ignore-assertions \
+      --ignore-timing -f rtl/cj_dfr.f --top cj_dfr; hierarchy -check -top cj_dfr; proc; \
+    opt_clean; opt_dff; write_json $out/cj_dfr.json" > /dev/null 2>&1 || true; } 2> "$out/time"
+grep -q 'Build succeeded: 0 errors, 0 warnings' "$out/yosys.log" || fail "slang did not build cleanly, see $out/yosys.log"
 ! grep -q '^ERROR' "$out/yosys.log" || fail "yosys error, see $out/yosys.log"
 [ -s "$out/cj_dfr.json" ] || fail "no netlist written, see $out/yosys.log"
 
