@@ -59,6 +59,12 @@ if [ "${SYN_TIMING_ONLY:-0}" != 1 ]; then
 fi
 [ -s "$out/$top.v" ] || { echo "synth: no netlist in $out"; exit 1; }
 
+# SYN_MAP_ONLY=1 stops at the mapped netlist, for the gate-level simulation
+if [ "${SYN_MAP_ONLY:-0}" = 1 ]; then
+  echo "synth: netlist in $out/$top.v"
+  exit 0
+fi
+
 # Each module is buffered with its children as cells, then the whole hierarchy is timed in OpenSTA
 echo "synth: buffering each module with repair_design"
 step repair python3 "$here/modules.py" repair "$out"
