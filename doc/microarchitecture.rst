@@ -703,6 +703,10 @@ The register-file macro gives its read data for one cycle only, so the wrapper k
 word until the next read, as the flop model does. The 512-word arrays are the input lists and route files of
 the deep ports and the tracking-table arrays of the endpoints.
 
+Simulation takes the flop models unless ``CJ_RAM_MACROS`` is defined, which selects the macro variant with
+our models of the four macros in ``dv/common/macros/``. The test plan describes the models and the tests
+that run them.
+
 Mapping
 ~~~~~~~
 
@@ -787,6 +791,21 @@ again with the modules of earlier runs::
    make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f BUILD=/path/to/build SYN_CACHE=/path/to/cache \
      SYN_LOCK=/path/to/lock
 
+
+Gate-level netlist
+~~~~~~~~~~~~~~~~~~
+
+``syn/netlist.sh OUT TOP FILE-LIST`` maps a design with the same module runs and cache and stops at the
+joined netlist (``SYN_MAP_ONLY=1`` of ``syn/synth.sh``), without repair or timing. It writes ``TOP.v`` and
+``cells.txt`` (cells and macros of the whole hierarchy) and fails when an instance is neither an ASAP7
+cell, one of the four macros nor a module of the netlist. The top needs a configuration of its own, so
+``dv/netlist/netlist_node.sv`` wraps cj_dfr at the eight-port size of ``cj_test_cfg_pkg::EightPortCfg`` with
+packed ports. ``make netlist`` synthesizes it this way and simulates it (see the test plan).
+``dv/netlist/netlist_router.sv`` does the same for cj_router alone, and the product-size router, whose
+ports are packed already, needs no wrapper::
+
+   syn/netlist.sh build/router_netlist netlist_router dv/netlist/netlist_router.f
+   syn/netlist.sh build/router_netlist cj_router rtl/router.f
 
 Timing across units
 ~~~~~~~~~~~~~~~~~~~

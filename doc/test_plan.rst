@@ -182,6 +182,95 @@ before late responses arrive. In each quiet window every gate enable and every S
 of the gated endpoints must stay low, and in every cycle a memory enable without a clock edge behind it is an
 error. The run fails if no arrival found its section gated.
 
+RAM macro variant
+-----------------
+
+Synthesis maps the SRAM banks and the register files above 4,096 bits to the fakeram7 and fakeregfile
+macros of the ASAP7 platform. The platform's Verilog views of them are black boxes, so we wrote our own
+models in ``dv/common/macros/`` from the LEF pin lists and the Liberty arcs of the four macros the wrappers
+use:
+
+======================  ====================================================  =========================
+Macro                   Pins                                                  Read data
+======================  ====================================================  =========================
+fakeram7_256x256        ``clk``, ``ce_in``, ``we_in``, ``addr_in[7:0]``,      registered on the rising
+                        ``wd_in[255:0]``, ``rd_out[255:0]``                   edge of ``clk``, 218 ps
+fakeram7_64x256         the same with ``addr_in[5:0]``                        the same
+fakeregfile_64x64       ``rclk``, ``ren_in``, ``raddr_in[5:0]``,              registered on the rising
+                        ``rdata_out[63:0]``, ``wclk``, ``wen_in``,            edge of ``rclk``, 218 ps
+                        ``waddr_in[5:0]``, ``wdata_in[63:0]``,
+                        ``wmask_in[63:0]``
+fakeregfile_128x64      the same with 7-bit addresses                         the same
+======================  ====================================================  =========================
+
+Every input is sampled on the rising edge of its clock. The single-port RAM writes when ``ce_in`` and
+``we_in`` are high and reads when ``ce_in`` is high and ``we_in`` low, and ``rd_out`` holds from one read to
+the next. The register file writes the bits that ``wmask_in`` selects. Its two ports update after the
+edge, so a read of the word written at the same edge returns the old word, which is what the flop model of
+cj_rf_1r1w does. The views say nothing about either case, so both are our reading of the macros. An
+enable, write enable or address that is X while the macro may be selected spoils the words it could touch
+with X, which only matters in the gate-level test. The 218 ps delay is applied there only, because the
+Verilator testbenches clock at a few time units.
+
+``CJ_RAM_MACROS`` selects the macro variant of cj_sram_sp and cj_rf_1r1w in simulation, as ``SYNTHESIS``
+does in synthesis. Three tests build with it and the models:
+
+===================  =========================================================================================
+Folder               Runs
+===================  =========================================================================================
+common_mem_macros    the common_mem testbench. Its harnesses reach both SRAM macros, 128-word register-file
+                     tiles (512 x 9 and 100 x 16) and two columns of 64-word tiles (64 x 80)
+router_macros        four runs of router_level: random, latency, wake (wake latency 30) and filler
+endpoint_macros      three runs of endpoint_level: random, tablefull and reset
+===================  =========================================================================================
+
+The variant changes no cycle, so a run of either build with the same seed and plusargs must print the same
+figures. We ran the endpoint_level binary with the seeds that endpoint_macros gives its runs (1, 2 and 3),
+and the outputs of the two builds were the same line for line, apart from wall time. The router_macros runs
+gave the latencies of the flop build (8 cycles terminal to terminal, wake latency + 3). The tablefull run
+fails at seed 2 in both builds alike (see the README known issues). The three folders cost CI about 15
+minutes of CPU time, 12 of them in the router and endpoint builds, and their runs about 2.5 minutes.
+
+Gate-level test
+---------------
+
+``make netlist`` synthesizes cj_dfr at the eight-port size of the router tests and simulates the netlist in
+Icarus Verilog 13. The configuration is ``cj_test_cfg_pkg::EightPortCfg``: terminals 0 and 1 with their
+endpoints, link ports 2 to 6 (port 6 with the 512-flit buffer), the loopback on port 7 and the product's
+512-entry tracking tables, so every unit is there and every array above 4,096 bits is a macro.
+``dv/netlist/netlist_node.sv`` gives it packed ports, and ``syn/netlist.sh`` maps it with the module runs of
+``make synth`` and stops at the joined netlist. It has 1,094,183 cells, 10 fakeram7_256x256, 14
+fakeram7_64x256, 116 fakeregfile_128x64 and 8 fakeregfile_64x64. The simulation takes the platform's RVT cell
+models and ``empty.v`` from ``verilog/stdcell`` and our macro models, whose read data then come 218 ps after
+the clock edge.
+
+Every flop and macro word starts at X. The testbench (``dv/netlist/tb.sv``) holds ``rst_ni`` low for five
+cycles and, from E1 on, checks on every falling edge that these outputs are 0 or 1, and that they are 0 up
+to E3:
+
+* PREADY and ``irq_o``,
+* AWREADY, WREADY, BVALID, ARREADY and RVALID of both initiator ports,
+* AWVALID, WVALID, BREADY, ARVALID and RREADY of both memory ports,
+* the valid of every link port's credit and flit outputs, ``link_sleep_req_o`` and ``link_ready_o``.
+
+It then programs the node over APB, starting in the first cycle after reset: IDs, one group of one
+router, ``INCARNATION``, terminals 0 and 1 and the loopback, and ``CTRL.ENABLE``. It reads ``INCARNATION``
+back, expects PSLVERR on a write to an unmapped address and ``STATUS`` with ``DRAINED``, ``ROUTER_DRAINED``
+and both endpoint bits set. Then cluster 0 writes a line to terminal 15 of its own router and reads it back,
+which the loopback turns round to its own memory, cluster 1 writes a line of cluster 0's memory through
+terminal 0 and both clusters read it back, and a read of terminal 9 must end DECERR on both beats without a
+memory access. Expected data are the lines the testbench wrote. The memory models check every transaction
+against the memory port rules (a two-beat INCR of 32 bytes at a line address or one beat at a half line,
+AxLOCK, region and user 0, ID below 64) and the memory that each access reaches. The target fails on an X
+on a control output, a mismatch, an APB access with more wait states than the specification allows, a port width warning from
+Icarus, a cell that is neither an ASAP7 cell nor one of the four macros, a missing netlist, or a run longer
+than ``NETLIST_TIMEOUT`` (3,600 s).
+
+The test is one short directed sequence. The link ports stay down, so no flit crosses them, and the cell
+models have no delays, so it checks function and reset, not timing. Icarus propagates X pessimistically
+through the cells, so a known output proves the reset reaches every control flop, but an X it reports may
+also come from the models rather than the netlist.
+
 Group test
 ----------
 
@@ -455,29 +544,33 @@ Clock gating structure
 
 The quiet checks watch the enables of the clock-gate, SRAM and register-file wrappers, so a register outside
 every gate that loads in every cycle would pass them. ``make gatecheck`` looks for such registers in the
-netlist. Yosys elaborates cj_dfr at the product size with its hierarchy kept and with ``SYNTHESIS``
-undefined, so the RAM wrappers are read as their flop models. ``opt_clean`` then removes the registers whose
+netlist. Yosys elaborates cj_dfr at the product size with its hierarchy kept and with ``CJ_RAM_MACROS``
+defined, so the RAM wrappers take their macro variant as in synthesis, and the macros come in as black boxes
+from their Liberty views. ``SYNTHESIS`` stays undefined, so the clock gate is its latch model. ``opt_clean``
+then removes the registers whose
 value reaches no output, as synthesis would (the simulation-only checker registers of cj_dfr and
 cj_switch_alloc, for example), and ``opt_dff`` turns every multiplexer that feeds a flop's output back to its
-input into a load enable. A script follows the clock of every flop and memory port up through the instance
-ports until it reaches the output of a cj_clock_gate or the node's ``clk_i``, and it lists every flop on
+input into a load enable. A script follows the clock of every flop, memory port and macro clock pin up through the
+instance ports until it reaches the output of a cj_clock_gate or the node's ``clk_i``, and it lists every flop on
 ``clk_i`` with its load enable. The check fails on any flop bit on ``clk_i`` without a load enable that is not one
 of the structures the interface specification lets stay clocked (section "Idle power"). It also fails when
 a clock comes from logic, a constant or another input, when one of those structures is missing or has
-another width, and when the elaboration, an expected instance or a section of its report is missing.
+another width, when no RAM macro is found, and when the elaboration, an expected instance or a section of
+its report is missing. A macro counts its words times its width on its write clock (``clk`` or ``wclk``) and
+its read data on ``rclk``, with ``ce_in``, ``wen_in`` or ``ren_in`` as the load enable.
 
-With the current RTL the check passes. Of 2,799 instances and 425 clock gates, 5,696,897 flop and memory
-bits are behind a gate. On ``clk_i`` there are the 52 bits of the listed structures (the 18-bit time base, the
-32-bit sleep-time base in cj_regs_counters below cj_regs and the 2-bit reset synchronizer) and the 12,803
-bits below, every one with a load enable. Only the time base and the reset synchronizer load in every cycle.
+With the current RTL the check passes. Of 3,031 instances, with 425 clock gates and 640 RAM macros,
+9,407,113 flop, memory and macro bits are behind a gate, every macro among them. On ``clk_i`` there are the
+52 bits of the listed structures (the 18-bit time base, the 32-bit sleep-time base in cj_regs_counters below
+cj_regs and the 2-bit reset synchronizer) and the 12,508 bits below, every one with a load enable. Only the time base and the reset synchronizer load in every cycle.
 
 ================  =========  ======  ====================================================  ==========================
 Module            Instances  Bits    Registers                                             Load enable
 ================  =========  ======  ====================================================  ==========================
 cj_dfr            1          1       ``internal_up_q``                                     ``!internal_up_q``
-cj_endpoint       8          72      ``events_q``, ``started_q``                           a change of the events,
+cj_endpoint       8          80      ``events_q``, ``started_q``                           a change of the events,
                                                                                            ``!started_q``
-cj_event_counter  140        4,506   counts and the add stage of the vector counters       ``add_valid``, an event
+cj_event_counter  148        4,763   counts and the add stage of the vector counters       ``add_valid``, an event
 cj_loopback       1          267     flit and credit stages                                the flit or credit valid
 cj_output_port    32         32      expiry flag of the idle timer (``expired_q``)         a change of the flag
 cj_regs           1          2,978   configuration, access state, read data, PREADY,       APB access decode,
@@ -488,7 +581,7 @@ cj_regs           1          2,978   configuration, access state, read data, PRE
 cj_regs_counters  1          2,113   per-port sleep stamps and handshake copies, route     ``sleep_start``,
                                      drop flag                                             ``sleep_end``, a change of
                                                                                            the input
-cj_ugal           1          2,866   estimates, their broadcast stage, re-evaluation       ``estimate_load``,
+cj_ugal           1          2,274   estimates, their broadcast stage, re-evaluation       ``estimate_load``,
                                      table                                                 ``estimate_loaded_q``,
                                                                                            ``table_load``
 ================  =========  ======  ====================================================  ==========================
@@ -499,19 +592,18 @@ test. A register that holds its
 value through logic other than a multiplexer (``q <= q | set``, say) is reported as loading every cycle. A
 clock gate whose enable is tied high at its instance counts as no gate, but an enable that is high in every
 cycle because of its logic is not found. A register behind a gate counts as gated whatever its enable,
-because the quiet checks catch a gate that opens while the node is quiet. The cell variants of the wrappers
-(``SYNTHESIS`` defined) are not read.
+because the quiet checks catch a gate that opens while the node is quiet. The cell variant of the clock
+gate (``SYNTHESIS`` defined) is not read, and the flop variant of the RAM wrappers, which simulation uses,
+is left to the quiet checks.
 
-Two copies of the RTL with a deliberate fault each were run to show that the check can fail. An 8-bit
-counter added to cj_dfr that counts in every cycle failed it with 8 bits, and the flit stage of cj_loopback
-loading without its valid failed it with 262 bits.
+Two copies of the RTL with a deliberate fault each were run to show that the check can fail, while it still
+read the flop variant. An 8-bit counter added to cj_dfr that counts in every cycle failed it with 8 bits, and
+the flit stage of cj_loopback loading without its valid failed it with 262 bits.
 
-``make elab`` keeps each build's netlist as it stands after ``proc``. When that netlist of cj_dfr is newer than
-every RTL file, the check starts from it instead of reading the RTL again, and when both targets are asked
-for in one make, the check waits for ``make elab``. Both starts give the same report. Beside other jobs on
-this machine, a run that reads the RTL took 4.6 to 5.6 minutes of CPU time (five runs), most of it in
-read_slang and ``opt_clean``, and a run from the kept netlist took 1.8 minutes. Yosys needs up to 1.6 GB
-of memory and the script 2.9 GB.
+The check reads the RTL itself, because ``make elab`` elaborates the flop variant. Beside other jobs on this
+machine, a run that read the flop variant took 4.6 to 5.6 minutes of CPU time (five runs), most of it in
+read_slang and ``opt_clean``, with up to 1.6 GB for Yosys and 2.9 GB for the script. The macro variant took
+4 minutes of CPU time (27 minutes of wall time on a machine loaded about five times over).
 
 Formal
 ------
@@ -873,3 +965,9 @@ the units alone cannot time. The summary fails when a report, a section, a count
 is missing, and the timing step fails when the joined netlist has another cell count than the module runs.
 A run of more than about 400,000 cells needs more than 4 GB in its OpenSTA step, so on a shared machine it is
 started under ``flock`` on a common lock file. It runs outside CI.
+
+``make elab`` elaborates every build of ``rtl/builds.txt`` and every timing slice of ``syn/slices.f``
+(``cj_syn_*``) in Yosys and fails on a latch outside the clock gate, a combinational loop, an undriven or a
+multiply driven net, or any slang warning. The slices are timed only by hand, so a unit whose ports change
+under a slice is found here, in CI. With the RTL of this revision all six slices pass.
+
