@@ -266,6 +266,10 @@ on a control output, a mismatch, an APB access with more wait states than the sp
 Icarus, a cell that is neither an ASAP7 cell nor one of the four macros, a missing netlist, or a run longer
 than ``NETLIST_TIMEOUT`` (3,600 s).
 
+The same testbench runs on the RTL of ``netlist_node`` in Verilator as the test node_rtl of ``make test``,
+with the RTL assertions on, so its expectations are checked in CI while the netlist run is not. There it
+takes 463 cycles.
+
 The test is one short directed sequence. The link ports stay down, so no flit crosses them, and the cell
 models have no delays, so it checks function and reset, not timing. Icarus propagates X pessimistically
 through the cells, so a known output proves the reset reaches every control flop, but an X it reports may
