@@ -85,7 +85,7 @@ test of the synthesized eight-port node in Icarus Verilog, a release check like 
 | Line and branch coverage of the RTL | at least 90% each | 100% of 2,236 lines and 100% of 910 branches in `rtl/`, 72 of 74 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros and the 4 router_macros runs pass, endpoint_macros 2 of 3 (tablefull fails alike in both variants), endpoint runs with equal seeds print the same output in both | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
-| Gate-level eight-port node (1,094,183 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | not run: Icarus needed more than 9.9 GB to compile the netlist and was stopped for lack of memory twice | `make netlist` |
+| Gate-level eight-port node (1,094,183 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | not run: Icarus needed more than 9.9 GB to compile the netlist and was stopped for lack of memory twice. The same testbench passes on the RTL in 463 cycles (`make test TESTS=node_rtl`) | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 6 of 6 pass | `make elab` |
 | CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 42.5 minutes of wall time and 229 of CPU time, passed (aim missed, see known issues) | `.ci/run` |
 | Endpoint ordering models | no error | 4,869,094 and 797,522 states, no error | `make model` |
@@ -111,6 +111,7 @@ testing or reading the RTL, with its reason.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
+- `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
 - make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
