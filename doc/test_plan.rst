@@ -267,10 +267,11 @@ Icarus, a cell that is neither an ASAP7 cell nor one of the four macros, a missi
 than ``NETLIST_TIMEOUT`` (3,600 s).
 
 ``make netlist`` runs outside CI, as a release check beside ``make pnr``. The synthesis took 18 minutes of
-wall time (8 minutes of CPU time in Yosys) on a machine loaded about five times over, Icarus took more than
+wall time (8 minutes of CPU time in Yosys) on a machine loaded about five times over, and 38 seconds with
+every module in the cache. Icarus took more than
 9.9 GB and 4 minutes to compile the netlist before it was stopped for lack of memory, and the run was not
-reached. That is already beyond the half hour that CI aims at and beyond what one job may take of a shared
-24 GB machine. The target must be run where Icarus can have about 12 GB.
+reached. Together with the 42 minutes that CI already takes, that would leave the half-hour aim further
+behind, and the memory is more than one job may take of a shared 24 GB machine. The target must be run where Icarus can have about 12 GB.
 
 The same testbench runs on the RTL of ``netlist_node`` in Verilator as the test node_rtl of ``make test``,
 with the RTL assertions on, so its expectations are checked in CI while the netlist run is not. There it
