@@ -14,7 +14,8 @@ fail() {
 command -v yosys > /dev/null || fail "yosys not found"
 command -v python3 > /dev/null || fail "python3 not found"
 [ -f rtl/cj_dfr.f ] || fail "no file list rtl/cj_dfr.f"
-libs=${FLOW_HOME:-/FLOW_HOME-not-set}/platforms/asap7/lib/NLDM
+# The OpenROAD flow sits in /opt/orfs/flow on our machines when FLOW_HOME is not set
+libs=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 macros=""
 for macro in fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64; do
   [ -f "$libs/$macro.lib" ] || fail "no Liberty view $libs/$macro.lib"
