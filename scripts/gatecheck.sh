@@ -14,6 +14,7 @@ fail() {
 command -v yosys > /dev/null || fail "yosys not found"
 command -v python3 > /dev/null || fail "python3 not found"
 [ -f rtl/cj_dfr.f ] || fail "no file list rtl/cj_dfr.f"
+
 # The OpenROAD flow sits in /opt/orfs/flow on our machines when FLOW_HOME is not set
 libs=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 macros=""

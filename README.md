@@ -40,8 +40,9 @@ findings and their tests are in `doc/design_review.rst`, and the test plan, with
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, GNU make and ccache, with Icarus
-Verilog 13 and the ASAP7 platform of the OpenROAD flow for the gate-level test. The test command, which
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, GNU make and ccache, and the ASAP7
+platform of the OpenROAD flow (`FLOW_HOME`), whose macro views `make gatecheck` reads. The gate-level test
+also needs Icarus Verilog 13. The test command, which
 `.ci/run` calls after installing the packages it needs, is
 
 ```
