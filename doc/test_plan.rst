@@ -253,25 +253,25 @@ to E3:
 * AWVALID, WVALID, BREADY, ARVALID and RREADY of both memory ports,
 * the valid of every link port's credit and flit outputs, ``link_sleep_req_o`` and ``link_ready_o``.
 
-It then programs the node over APB, starting in the first cycle after reset: IDs, one group of one
-router, ``INCARNATION``, terminals 0 and 1 and the loopback, and ``CTRL.ENABLE``. It reads ``INCARNATION``
-back, expects PSLVERR on a write to an unmapped address and ``STATUS`` with ``DRAINED``, ``ROUTER_DRAINED``
-and both endpoint bits set. Then cluster 0 writes a line to terminal 15 of its own router and reads it back,
-which the loopback turns round to its own memory, cluster 1 writes a line of cluster 0's memory through
-terminal 0 and both clusters read it back, and a read of terminal 9 must end DECERR on both beats without a
-memory access. Expected data are the lines the testbench wrote. The memory models check every transaction
-against the memory port rules (a two-beat INCR of 32 bytes at a line address or one beat at a half line,
-AxLOCK, region and user 0, ID below 64) and the memory that each access reaches. The target fails on an X
-on a control output, a mismatch, an APB access with more wait states than the specification allows, a port width warning from
-Icarus, a cell that is neither an ASAP7 cell nor one of the four macros, a missing netlist, or a run longer
-than ``NETLIST_TIMEOUT`` (3,600 s).
+It then programs the node over APB, starting in the first cycle after reset: IDs, one group of one router,
+``INCARNATION``, terminals 0 and 1 and the loopback, and ``CTRL.ENABLE``. It reads ``INCARNATION`` back,
+expects PSLVERR on a write to an unmapped address and ``STATUS`` with ``DRAINED``, ``ROUTER_DRAINED`` and both
+endpoint bits set. Then cluster 0 writes a line to terminal 15 of its own router and reads it back, which the
+loopback turns round to its own memory, cluster 1 writes a line of cluster 0's memory through terminal 0 and
+both clusters read it back, and a read of terminal 9 must end DECERR on both beats without a memory access.
+Expected data are the lines the testbench wrote. The memory models check every transaction against the memory
+port rules (a two-beat INCR of 32 bytes at a line address or one beat at a half line, AxLOCK, region and user
+0, ID below 64) and the memory that each access reaches. The target fails on an X on a control output, a
+mismatch, an APB access with more wait states than the specification allows, a port width warning from Icarus,
+a cell that is neither an ASAP7 cell nor one of the four macros, a missing netlist, or a run longer than
+``NETLIST_TIMEOUT`` (3,600 s).
 
 ``make netlist`` runs outside CI, as a release check beside ``make pnr``. The synthesis took 18 minutes of
 wall time (8 minutes of CPU time in Yosys) on a machine loaded about five times over, and 38 seconds with
-every module in the cache. Icarus took more than
-9.9 GB and 4 minutes to compile the netlist before it was stopped for lack of memory, and the run was not
-reached. Together with the 42 minutes that CI already takes, that would leave the half-hour aim further
-behind, and the memory is more than one job may take of a shared 24 GB machine. The target must be run where Icarus can have about 12 GB.
+every module in the cache. Icarus took more than 9.9 GB and 4 minutes to compile the netlist before it was
+stopped for lack of memory, and the run was not reached. Together with the 42 minutes that CI already takes,
+that would leave the half-hour aim further behind, and the memory is more than one job may take of a shared 24
+GB machine. The target must be run where Icarus can have about 12 GB.
 
 The same testbench runs on the RTL of ``netlist_node`` in Verilator as the test node_rtl of ``make test``,
 with the RTL assertions on, so its expectations are checked in CI while the netlist run is not. There it
