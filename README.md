@@ -42,8 +42,8 @@ findings and their tests are in `doc/design_review.rst`, and the test plan, with
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, GNU make and ccache, and the ASAP7
 platform of the OpenROAD flow (`FLOW_HOME`), whose macro views `make gatecheck` reads. The gate-level test
-also needs Icarus Verilog 13. The test command, which
-`.ci/run` calls after installing the packages it needs, is
+also needs Icarus Verilog 13. The test command, which `.ci/run` calls after installing the packages it needs,
+is
 
 ```
 make lint test elab coverage mutants formal gatecheck
