@@ -1,17 +1,18 @@
--- Endpoint ordering protocol at message level: tags, timeouts, reordering network, target
+-- Endpoint ordering protocol at message level: set-aside writes, tags, timeouts, reordering network, target
 
 const
   NumIds: 2;
   NumLines: 1;
-  NumEntries: 2;
+  NumEntries: 3;
   MaxRequests: 3;
-  NetSlots: 3;
+  NetSlots: 2;
   TargetSlots: 2;
+  SetAsideDepth: 1;
 
 type
-  IdT: 0..NumIds-1;
+  IdT: scalarset(NumIds);
   LineT: 0..NumLines-1;
-  EntryT: 0..NumEntries-1;
+  EntryT: scalarset(NumEntries);
   DirT: 0..1;                  -- 0 read, 1 write
   GenT: 0..MaxRequests;        -- large enough that a generation never wraps within the request budget
   IncT: 0..1;
@@ -19,12 +20,17 @@ type
   CountT: 0..MaxRequests;
   SlotT: 0..NetSlots-1;
   TargetT: 0..TargetSlots-1;
+  HeldPosT: 0..TargetSlots-1;
+  HeldLenT: 0..TargetSlots;
   QueuePosT: 0..NumEntries-1;
   QueueLenT: 0..NumEntries;
+  AsidePosT: 0..SetAsideDepth-1;
+  AsideLenT: 0..SetAsideDepth;
 
-  EntryState: enum {Free, Waiting, Receiving, Done};
+  EntryState: enum {Free, Held, Waiting, Receiving, Done};
   MsgKind: enum {ReqMsg, RespMsg};
   RespT: enum {Okay, Slverr};
+  TargetState: enum {TargetHeld, TargetIssued};
 
   EntryRec: record
     state: EntryState;
@@ -55,7 +61,7 @@ type
 
   TargetRec: record
     valid: boolean;
-    behind: boolean;           -- arrived while the other slot was busy
+    state: TargetState;
     req: MsgRec;
   end;
 
@@ -63,21 +69,38 @@ var
   entry: array [EntryT] of EntryRec;
   queue: array [IdT] of array [DirT] of array [QueuePosT] of EntryT;
   queue_len: array [IdT] of array [DirT] of QueueLenT;
+  aside: array [AsidePosT] of EntryT;
+  aside_len: AsideLenT;
   net: array [SlotT] of MsgRec;
   target: array [TargetT] of TargetRec;
+  held: array [HeldPosT] of TargetT;
+  held_len: HeldLenT;
   memory_writes: array [LineT] of CountT;
   acked_writes: array [LineT] of CountT;
   last_write_seq: array [IdT] of array [LineT] of SeqT;
+  newest_landed: array [LineT] of SeqT;
+  given_up: array [SeqT] of CountT;     -- requests issued when the initiator gave this one up, 0 while live
   issued: CountT;
   incarnation: IncT;
   resets: 0..1;
   receiving: boolean;
 
-function write_outstanding(id: IdT; line: LineT): boolean;
+-- A write that has been sent and not completed; a set-aside write is not sent
+function sent_write(id: IdT; line: LineT): boolean;
 begin
   for e: EntryT do
-    if entry[e].state != Free & entry[e].state != Done & entry[e].dir = 1
+    if (entry[e].state = Waiting | entry[e].state = Receiving) & entry[e].dir = 1
        & entry[e].id = id & entry[e].line = line then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function set_aside(id: IdT; line: LineT): boolean;
+begin
+  for p: AsidePosT do
+    if p < aside_len & entry[aside[p]].id = id & entry[aside[p]].line = line then
       return true;
     endif;
   endfor;
@@ -111,10 +134,37 @@ begin
   net[s].valid := false;
 end;
 
+procedure send_request(e: EntryT);
+var m: MsgRec;
+begin
+  undefine m;
+  m.valid := true;
+  m.kind := ReqMsg;
+  m.dir := entry[e].dir;
+  m.index := e;
+  m.gen := entry[e].gen;
+  m.inc := incarnation;
+  m.id := entry[e].id;
+  m.line := entry[e].line;
+  m.seq := entry[e].seq;
+  m.alive := true;
+  m.head_seen := false;
+  send(m);
+end;
+
+-- The timeout exceeds lifetime plus cable time, so an entry can time out only once no copy of
+-- its request can still be executed: none in the network or held at the target with its age
+-- below the lifetime
 function request_alive(seq: SeqT): boolean;
 begin
   for s: SlotT do
     if net[s].valid & net[s].kind = ReqMsg & net[s].seq = seq & net[s].alive then
+      return true;
+    endif;
+  endfor;
+  for t: TargetT do
+    if target[t].valid & target[t].state = TargetHeld & target[t].req.seq = seq
+       & target[t].req.alive then
       return true;
     endif;
   endfor;
@@ -137,38 +187,94 @@ begin
   entry[e].exec := exec;
 end;
 
--- Cluster issues a read or write of one line
-ruleset id: IdT; line: LineT; dir: DirT; e: EntryT do
-  rule "issue"
-    issued < MaxRequests & entry[e].state = Free & free_slot()
-    & (dir = 0 | !write_outstanding(id, line))
-  ==>
-  var m: MsgRec;
-  begin
-    issued := issued + 1;
-    entry[e].state := Waiting;
-    entry[e].id := id;
-    entry[e].line := line;
-    entry[e].dir := dir;
-    entry[e].seq := issued;
+procedure allocate(e: EntryT; id: IdT; line: LineT; dir: DirT);
+begin
+  issued := issued + 1;
+  entry[e].id := id;
+  entry[e].line := line;
+  entry[e].dir := dir;
+  entry[e].seq := issued;
+  if dir = 0 then
     entry[e].floor := acked_writes[line];
-    queue[id][dir][queue_len[id][dir]] := e;
-    queue_len[id][dir] := queue_len[id][dir] + 1;
-    undefine m;
-    m.valid := true;
-    m.kind := ReqMsg;
-    m.dir := dir;
-    m.index := e;
-    m.gen := entry[e].gen;
-    m.inc := incarnation;
-    m.id := id;
-    m.line := line;
-    m.seq := issued;
-    m.alive := true;
-    m.head_seen := false;
-    send(m);
+  endif;
+  queue[id][dir][queue_len[id][dir]] := e;
+  queue_len[id][dir] := queue_len[id][dir] + 1;
+end;
+
+function memory_write_on(line: LineT): boolean;
+begin
+  for t: TargetT do
+    if target[t].valid & target[t].state = TargetIssued & target[t].req.dir = 1
+       & target[t].req.line = line then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function target_write_on(line: LineT): boolean;
+begin
+  for t: TargetT do
+    if target[t].valid & target[t].req.dir = 1 & target[t].req.line = line then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- The request goes onto the memory port
+procedure memory_issue(t: TargetT);
+begin
+  if given_up[target[t].req.seq] != 0 then
+    error "a request reaches the memory port after its initiator gave it up";
+  endif;
+  target[t].state := TargetIssued;
+end;
+
+procedure free_target(t: TargetT);
+begin
+  undefine target[t];
+  target[t].valid := false;
+end;
+
+-- Cluster issues a read or write of one line. Each takes its entry in issue order.
+ruleset id: IdT; line: LineT; dir: DirT; e: EntryT do
+  rule "issue and send"
+    issued < MaxRequests & entry[e].state = Free & free_slot()
+    & (dir = 0 | !(sent_write(id, line) | set_aside(id, line)))
+  ==>
+  begin
+    allocate(e, id, line, dir);
+    entry[e].state := Waiting;
+    send_request(e);
+  end;
+
+  rule "issue and set aside"
+    issued < MaxRequests & entry[e].state = Free & dir = 1 & aside_len < SetAsideDepth
+    & (sent_write(id, line) | set_aside(id, line))
+  ==>
+  begin
+    allocate(e, id, line, dir);
+    entry[e].state := Held;
+    aside[aside_len] := e;
+    aside_len := aside_len + 1;
   end;
 endruleset;
+
+-- The set-aside head is sent once no sent write matches it. Its timeout starts now.
+rule "release"
+  aside_len > 0 & free_slot() & !sent_write(entry[aside[0]].id, entry[aside[0]].line)
+==>
+var e: EntryT;
+begin
+  e := aside[0];
+  entry[e].state := Waiting;
+  send_request(e);
+  for p: AsidePosT do
+    if p + 1 < aside_len then aside[p] := aside[p + 1]; else undefine aside[p]; endif;
+  endfor;
+  aside_len := aside_len - 1;
+end;
 
 -- Network: ages, drops and delivers in any order
 ruleset s: SlotT do
@@ -179,8 +285,9 @@ ruleset s: SlotT do
     net[s].alive := false;
   end;
 
-  rule "packet dropped on a disabled port"
-    net[s].valid & !net[s].head_seen
+  -- A dropped request is covered by expiry and the target's drop below
+  rule "response dropped on a disabled port"
+    net[s].valid & net[s].kind = RespMsg & !net[s].head_seen
   ==>
   begin
     clear_msg(s);
@@ -192,26 +299,75 @@ ruleset s: SlotT do
   begin
     clear_msg(s);
   end;
-endruleset;
 
-ruleset s: SlotT; t: TargetT do
+  -- A write whose line has a write on the memory port or held here joins the held list
   rule "target takes a request"
-    net[s].valid & net[s].kind = ReqMsg & net[s].alive & !target[t].valid
+    net[s].valid & net[s].kind = ReqMsg & net[s].alive
+    & exists t: TargetT do !target[t].valid endexists
   ==>
+  var placed: boolean;
+  var busy: boolean;
   begin
-    target[t].valid := true;
-    target[t].behind := target[1 - t].valid;
-    target[t].req := net[s];
+    placed := false;
+    busy := net[s].dir = 1 & target_write_on(net[s].line);
+    for t: TargetT do
+      if !placed & !target[t].valid then
+        placed := true;
+        target[t].valid := true;
+        target[t].req := net[s];
+        if busy then
+          target[t].state := TargetHeld;
+          held[held_len] := t;
+          held_len := held_len + 1;
+        else
+          memory_issue(t);
+        endif;
+      endif;
+    endfor;
     clear_msg(s);
   end;
 endruleset;
 
--- Target memory port, out of order except same-line writes
+-- Held writes keep aging
+ruleset t: TargetT do
+  rule "held write outlives its lifetime"
+    target[t].valid & target[t].state = TargetHeld & target[t].req.alive
+  ==>
+  begin
+    target[t].req.alive := false;
+  end;
+endruleset;
+
+rule "target issues its held head"
+  held_len > 0 & !memory_write_on(target[held[0]].req.line) & target[held[0]].req.alive
+==>
+var t: TargetT;
+begin
+  t := held[0];
+  for p: HeldPosT do
+    if p + 1 < held_len then held[p] := held[p + 1]; else undefine held[p]; endif;
+  endfor;
+  held_len := held_len - 1;
+  memory_issue(t);
+end;
+
+rule "target drops its expired held head"
+  held_len > 0 & !memory_write_on(target[held[0]].req.line) & !target[held[0]].req.alive
+==>
+var t: TargetT;
+begin
+  t := held[0];
+  for p: HeldPosT do
+    if p + 1 < held_len then held[p] := held[p + 1]; else undefine held[p]; endif;
+  endfor;
+  held_len := held_len - 1;
+  free_target(t);
+end;
+
+-- Memory port, out of order between requests on the port
 ruleset t: TargetT do
   rule "memory completes"
-    target[t].valid & free_slot()
-    & !(target[t].req.dir = 1 & target[t].behind & target[1 - t].valid
-        & target[1 - t].req.dir = 1 & target[1 - t].req.line = target[t].req.line)
+    target[t].valid & target[t].state = TargetIssued & free_slot()
   ==>
   var m: MsgRec;
   var line: LineT;
@@ -222,7 +378,13 @@ ruleset t: TargetT do
       if m.seq <= last_write_seq[m.id][line] then
         error "older write from one ID lands after a newer one";
       endif;
+      if given_up[m.seq] != 0 & newest_landed[line] > given_up[m.seq] then
+        error "a timed-out write lands after a newer write to its line";
+      endif;
       last_write_seq[m.id][line] := m.seq;
+      if m.seq > newest_landed[line] then
+        newest_landed[line] := m.seq;
+      endif;
       memory_writes[line] := memory_writes[line] + 1;
     endif;
     m.kind := RespMsg;
@@ -230,11 +392,7 @@ ruleset t: TargetT do
     m.head_seen := false;
     m.alive := false;
     send(m);
-    undefine target[t];
-    target[t].valid := false;
-    if target[1 - t].valid then
-      target[1 - t].behind := false;
-    endif;
+    free_target(t);
   end;
 endruleset;
 
@@ -260,6 +418,9 @@ ruleset s: SlotT do
       endif;
     else
       -- late or stale: dropped and counted
+      if entry[e].state = Held & net[s].inc = incarnation & net[s].gen = entry[e].gen then
+        error "response for a write that was never sent";
+      endif;
       clear_msg(s);
     endif;
   end;
@@ -293,13 +454,14 @@ ruleset s: SlotT do
   end;
 endruleset;
 
--- Sweep times out a waiting entry; the timeout exceeds lifetime plus cable time
+-- Sweep times out a sent entry. A set-aside entry is skipped.
 ruleset e: EntryT do
   rule "timeout"
     entry[e].state = Waiting & !request_alive(entry[e].seq)
   ==>
   begin
     complete(e, Slverr, 0);
+    given_up[entry[e].seq] := issued;
   end;
 endruleset;
 
@@ -331,7 +493,8 @@ ruleset id: IdT; dir: DirT do
   end;
 endruleset;
 
--- Initiator reset under traffic. Software waits one lifetime before ENABLE, so no old request reaches memory.
+-- Initiator reset under traffic. Software waits one lifetime before ENABLE, so every old request
+-- in the network or held at the target is past its lifetime.
 rule "initiator reset"
   resets = 0
 ==>
@@ -339,6 +502,9 @@ begin
   resets := 1;
   incarnation := 1 - incarnation;
   for e: EntryT do
+    if entry[e].state != Free & given_up[entry[e].seq] = 0 then
+      given_up[entry[e].seq] := issued;
+    endif;
     undefine entry[e];
     entry[e].state := Free;
     entry[e].gen := 0;
@@ -349,6 +515,8 @@ begin
       queue_len[id][dir] := 0;
     endfor;
   endfor;
+  undefine aside;
+  aside_len := 0;
   for s: SlotT do
     if net[s].valid then
       if net[s].head_seen then
@@ -358,11 +526,16 @@ begin
       endif;
     endif;
   endfor;
+  for t: TargetT do
+    if target[t].valid & target[t].state = TargetHeld then
+      target[t].req.alive := false;
+    endif;
+  endfor;
   receiving := false;
 end;
 
 rule "all work retired"
-  issued = MaxRequests
+  issued = MaxRequests & aside_len = 0 & held_len = 0
   & forall s: SlotT do !net[s].valid endforall
   & forall t: TargetT do !target[t].valid endforall
   & forall e: EntryT do entry[e].state = Free endforall
@@ -386,6 +559,8 @@ begin
       last_write_seq[id][line] := 0;
     endfor;
   endfor;
+  undefine aside;
+  aside_len := 0;
   for s: SlotT do
     undefine net[s];
     net[s].valid := false;
@@ -394,9 +569,15 @@ begin
     undefine target[t];
     target[t].valid := false;
   endfor;
+  undefine held;
+  held_len := 0;
   for line: LineT do
     memory_writes[line] := 0;
     acked_writes[line] := 0;
+    newest_landed[line] := 0;
+  endfor;
+  for q: SeqT do
+    given_up[q] := 0;
   endfor;
   issued := 0;
   incarnation := 0;
@@ -411,3 +592,22 @@ invariant "a tag is live in one entry only"
 
 invariant "one response in reception at a time"
   receiving = exists e: EntryT do entry[e].state = Receiving endexists;
+
+invariant "an entry is held exactly while its write is set aside"
+  forall e: EntryT do
+    (entry[e].state = Held)
+    = (exists p: AsidePosT do p < aside_len & aside[p] = e endexists)
+  endforall;
+
+invariant "one write per line on the memory port"
+  forall a: TargetT do forall b: TargetT do
+    (a != b & target[a].valid & target[b].valid & target[a].state = TargetIssued
+     & target[b].state = TargetIssued & target[a].req.dir = 1 & target[b].req.dir = 1)
+    -> target[a].req.line != target[b].req.line
+  endforall endforall;
+
+invariant "a held target write is on the held list"
+  forall t: TargetT do
+    (target[t].valid & target[t].state = TargetHeld)
+    = (exists p: HeldPosT do p < held_len & held[p] = t endexists)
+  endforall;

@@ -1,20 +1,22 @@
--- Tracking table and reorder pipeline, one rule per clock cycle
+-- Request side set-aside, tracking table and reorder pipeline, one rule per clock cycle
 
 const
   NumEntries: 3;
-  MaxAllocs: 5;
+  NumLines: 1;
+  MaxAllocs: 4;
   Flights: 2;
   ReadyDepth: 3;
 
 type
   EntryT: 0..NumEntries-1;
+  LineT: 0..NumLines-1;
   GenT: 0..MaxAllocs;
   SeqT: 0..MaxAllocs;
   FlightT: 0..Flights-1;
   FlightPick: 0..Flights;      -- Flights means no head this cycle
   ReadyPosT: 0..ReadyDepth-1;
   ReadyLenT: 0..ReadyDepth;
-  EntryState: enum {Free, Waiting, Receiving, Done};
+  EntryState: enum {Free, Held, Waiting, Receiving, Done};
 
   Flight: record
     valid: boolean;
@@ -37,8 +39,14 @@ var
   is_tail: array [EntryT] of boolean;
   complete: array [EntryT] of boolean;
   seq_of: array [EntryT] of SeqT;          -- ghost
+  line_of: array [EntryT] of LineT;
+  sent: array [EntryT] of boolean;         -- valid-sent bit of a write on the network
+  -- set-aside FIFO of one entry
+  aside_valid: boolean;
+  aside_entry: EntryT;
   -- register files, read data registered one cycle after the read
   gen_rf: array [EntryT] of GenT;
+  due_rf: array [EntryT] of boolean;       -- issue epoch file, true once the timeout has passed
   next_rf: array [EntryT] of EntryT;
   tail_rf: EntryT;
   list_valid: boolean;
@@ -66,7 +74,20 @@ var
   next_stage: Stage;                        -- D1, next_rf read data below
   next_read: EntryT;
   sweep_ptr: EntryT;
+  sweep_stage: Stage;                       -- S1, epoch read data below
+  sweep_due_read: boolean;
   delivered_seq: SeqT;
+
+-- Ghost check as a write goes onto the network
+procedure check_send(e: EntryT);
+begin
+  for o: EntryT do
+    if o != e & state[o] != Free & state[o] != Done & line_of[o] = line_of[e]
+       & seq_of[o] < seq_of[e] then
+      error "write sent while an older write to its line is outstanding";
+    endif;
+  endfor;
+end;
 
 function gen_for_head(): GenT;
 begin
@@ -77,9 +98,12 @@ begin
   return head_gen_read;
 end;
 
-ruleset do_alloc: boolean; pick: FlightPick; tail_event: 0..2; expire: boolean; take: boolean; lose: boolean do
+ruleset do_alloc: boolean; alloc_line: LineT; pick: FlightPick; tail_event: 0..2; age: boolean;
+        take: boolean; lose: boolean do
   rule "clock"
     (do_alloc -> (allocs < MaxAllocs & (never_used < NumEntries | free_len > 0)))
+    & (!do_alloc -> alloc_line = 0)
+    & (age -> ((state[sweep_ptr] = Held | state[sweep_ptr] = Waiting) & !due_rf[sweep_ptr]))
     & (pick < Flights -> (flight[pick].valid & !receiving_valid & !head_stage.valid))
     & (tail_event > 0 -> receiving_valid)
     & (take -> ready_len > 0)
@@ -104,7 +128,19 @@ ruleset do_alloc: boolean; pick: FlightPick; tail_event: 0..2; expire: boolean; 
   var n_list_valid: boolean;
   var old_gen_rf: array [EntryT] of GenT;
   var old_tail_rf: EntryT;
+  var old_due_rf: array [EntryT] of boolean;
+  var n_sent: array [EntryT] of boolean;
+  var release: boolean;
+  var release_entry: EntryT;
+  var hazard: boolean;
+  var sweep_due: boolean;
+  var epoch_write: boolean;
+  var epoch_index: EntryT;
+  var visit: EntryT;
   begin
+    visit := sweep_ptr;
+    old_due_rf := due_rf;
+    n_sent := sent;
     old_gen_rf := gen_rf;
     if !isundefined(tail_rf) then old_tail_rf := tail_rf; else undefine old_tail_rf; endif;
     n_state := state;
@@ -133,6 +169,8 @@ ruleset do_alloc: boolean; pick: FlightPick; tail_event: 0..2; expire: boolean; 
       ready_len := ready_len - 1;
       n_state[removed.index] := Free;
       n_head_flag[removed.index] := false;
+      undefine line_of[removed.index];
+      due_rf[removed.index] := false;
       n_complete[removed.index] := false;
       n_is_tail[removed.index] := false;
       if is_tail[removed.index] then
@@ -177,21 +215,24 @@ ruleset do_alloc: boolean; pick: FlightPick; tail_event: 0..2; expire: boolean; 
       receiving_valid := false;
     endif;
 
-    -- sweep, skipping a receiving entry and yielding to a response completion
-    sweep_fire := expire & state[sweep_ptr] = Waiting & !completion.valid
-                  & !(accept & head_stage.index = sweep_ptr);
+    -- S1: sweep decision on the epoch read last cycle. It skips set-aside and receiving entries
+    -- and yields to a response completion, keeping its place.
+    sweep_due := sweep_stage.valid & sweep_due_read & state[sweep_stage.index] = Waiting
+                 & !(accept & head_stage.index = sweep_stage.index);
+    sweep_fire := sweep_due & !completion.valid;
     if sweep_fire then
-      n_state[sweep_ptr] := Done;
+      if !due_rf[sweep_stage.index] then
+        error "entry timed out before its timeout had passed since it was sent";
+      endif;
+      n_state[sweep_stage.index] := Done;
       completion.valid := true;
-      completion.index := sweep_ptr;
-    endif;
-    if !(expire & !sweep_fire & state[sweep_ptr] = Waiting & completion.valid) then
-      sweep_ptr := (sweep_ptr + 1) % NumEntries;
+      completion.index := sweep_stage.index;
     endif;
 
-    -- C1: completion reaches the burst state
+    -- C1: completion reaches the burst state and clears the valid-sent bit
     if complete_stage.valid then
       n_complete[complete_stage.index] := true;
+      n_sent[complete_stage.index] := false;
       if head_flag[complete_stage.index]
          | (next_stage.valid & next_read = complete_stage.index) then
         push_c := true;
@@ -261,12 +302,57 @@ ruleset do_alloc: boolean; pick: FlightPick; tail_event: 0..2; expire: boolean; 
       flight[pick].valid := false;
     endif;
 
-    -- A0: allocation writes the generation file and reads the list tail
+    -- Release of the set-aside head once no sent write has its line. It takes the packet
+    -- queue and the epoch file's write port, so no line is allocated in that cycle.
+    release := aside_valid;
+    if aside_valid then
+      release_entry := aside_entry;
+      for e: EntryT do
+        if sent[e] & line_of[e] = line_of[aside_entry] then
+          release := false;
+        endif;
+      endfor;
+    else
+      undefine release_entry;
+    endif;
+    epoch_write := false;
+    undefine epoch_index;
+    if release then
+      n_state[release_entry] := Waiting;
+      n_sent[release_entry] := true;
+      due_rf[release_entry] := false;
+      epoch_write := true;
+      epoch_index := release_entry;
+      check_send(release_entry);
+      for f: FlightT do
+        if !flight[f].valid & !isundefined(release_entry) then
+          flight[f].valid := true;
+          flight[f].index := release_entry;
+          flight[f].gen := gen_rf[release_entry];
+          flight[f].seq := seq_of[release_entry];
+          undefine release_entry;
+        endif;
+      endfor;
+      aside_valid := false;
+      undefine aside_entry;
+    endif;
+
+    -- A0: allocation writes the generation and epoch files and reads the list tail. A write whose
+    -- line matches a sent write or the set-aside one is set aside, or waits while the FIFO is full.
     undefine append;
     append.valid := false;
     undefine last_alloc;
     last_alloc.valid := false;
-    if do_alloc then
+    hazard := false;
+    for e: EntryT do
+      if sent[e] & line_of[e] = alloc_line then
+        hazard := true;
+      endif;
+    endfor;
+    if aside_valid & line_of[aside_entry] = alloc_line then
+      hazard := true;
+    endif;
+    if do_alloc & !release & !(hazard & aside_valid) then
       if free_len > 0 then
         new_entry := free_fifo[0];
         new_gen := free_gen[0];
@@ -289,24 +375,57 @@ ruleset do_alloc: boolean; pick: FlightPick; tail_event: 0..2; expire: boolean; 
         error "tag given twice while live";
       endif;
       allocs := allocs + 1;
-      n_state[new_entry] := Waiting;
       gen_rf[new_entry] := new_gen;
+      due_rf[new_entry] := false;
+      epoch_write := true;
+      epoch_index := new_entry;
       last_alloc.valid := true;
       last_alloc.index := new_entry;
       last_alloc.gen := new_gen;
       seq_of[new_entry] := allocs;
+      line_of[new_entry] := alloc_line;
       append.valid := true;
       append.index := new_entry;
       if list_valid then append_tail_read := old_tail_rf; else undefine append_tail_read; endif;
-      for f: FlightT do
-        if !flight[f].valid & !isundefined(new_entry) then
-          flight[f].valid := true;
-          flight[f].index := new_entry;
-          flight[f].gen := new_gen;
-          flight[f].seq := allocs;
-          undefine new_entry;
-        endif;
-      endfor;
+      if hazard then
+        n_state[new_entry] := Held;
+        aside_valid := true;
+        aside_entry := new_entry;
+      else
+        n_state[new_entry] := Waiting;
+        n_sent[new_entry] := true;
+        check_send(new_entry);
+        for f: FlightT do
+          if !flight[f].valid & !isundefined(new_entry) then
+            flight[f].valid := true;
+            flight[f].index := new_entry;
+            flight[f].gen := new_gen;
+            flight[f].seq := allocs;
+            undefine new_entry;
+          endif;
+        endfor;
+      endif;
+    endif;
+
+    -- S0: the sweep reads one epoch per cycle. A write to the same entry in this cycle makes the
+    -- read stale, so that visit is skipped. A blocked decision is held and read again.
+    if sweep_due & completion.valid & !sweep_fire then
+      -- keep S1 and the pointer
+    else
+      sweep_stage.valid := !(epoch_write & epoch_index = sweep_ptr);
+      sweep_stage.index := sweep_ptr;
+      sweep_due_read := old_due_rf[sweep_ptr];
+      if !sweep_stage.valid then
+        undefine sweep_stage.index;
+        undefine sweep_due_read;
+      endif;
+      sweep_ptr := (sweep_ptr + 1) % NumEntries;
+    endif;
+
+    -- Time passes for the entry the sweep reads now. Only the sweep reads the epoch file, so
+    -- aging an entry just before its visit is as general as aging it at any time.
+    if age then
+      due_rf[visit] := true;
     endif;
 
     -- the free FIFO push is registered, so a freed entry is allocated one cycle later at the earliest
@@ -317,6 +436,7 @@ ruleset do_alloc: boolean; pick: FlightPick; tail_event: 0..2; expire: boolean; 
     endif;
 
     state := n_state;
+    sent := n_sent;
     head_flag := n_head_flag;
     is_tail := n_is_tail;
     complete := n_complete;
@@ -326,6 +446,7 @@ endruleset;
 
 rule "all work retired"
   allocs = MaxAllocs & ready_len = 0 & !append.valid & !complete_stage.valid & !next_stage.valid
+  & !aside_valid
   & forall e: EntryT do state[e] = Free | state[e] = Waiting endforall
   & forall f: FlightT do !flight[f].valid endforall
   & !head_stage.valid
@@ -343,7 +464,15 @@ begin
     complete[e] := false;
     seq_of[e] := 0;
     gen_rf[e] := 0;
+    due_rf[e] := false;
+    sent[e] := false;
   endfor;
+  undefine line_of;
+  aside_valid := false;
+  undefine aside_entry;
+  undefine sweep_stage;
+  sweep_stage.valid := false;
+  undefine sweep_due_read;
   undefine next_rf;
   undefine tail_rf;
   list_valid := false;
@@ -392,3 +521,16 @@ invariant "a complete head burst is queued"
 
 invariant "a live list has a head"
   list_valid -> (next_stage.valid | exists e: EntryT do head_flag[e] endexists);
+
+invariant "a set-aside entry is held"
+  forall e: EntryT do
+    (state[e] = Held) = (aside_valid & aside_entry = e)
+  endforall;
+
+invariant "a free or set-aside entry has no valid-sent bit"
+  forall e: EntryT do
+    sent[e] -> (state[e] != Free & state[e] != Held)
+  endforall;
+
+liveness "all work can retire"
+  allocs = MaxAllocs & forall e: EntryT do state[e] = Free endforall;
