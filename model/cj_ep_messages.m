@@ -85,7 +85,7 @@ var
   resets: 0..1;
   receiving: boolean;
 
--- A write that has been sent and not completed; a set-aside write is not sent
+-- Sent writes not yet completed
 function sent_write(id: IdT; line: LineT): boolean;
 begin
   for e: EntryT do

@@ -83,7 +83,7 @@ models of the endpoint ordering protocol) run outside CI.
 | Line and branch coverage of the RTL | at least 90% each | 100% of 2,236 lines and 100% of 910 branches in `rtl/`, 72 of 74 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed | `make gatecheck` |
 | CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 42.5 minutes of wall time and 229 of CPU time, passed (aim missed, see known issues) | `.ci/run` |
-| Endpoint ordering models | no error | 4,869,094 and 797,522 states, no error | `make model` |
+| Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
 
 ## Known issues
 
@@ -108,6 +108,7 @@ testing or reading the RTL, with its reason.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
+- The endpoint models (`make model`) follow same-line writes that are set aside at the initiator and held in an exact list at the target, which cj_ep_request and cj_ep_target do not have yet. The RTL still stalls on its counting filters, and the models no longer cover that stall.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the flop models of the RAM wrappers and the latch model of the clock gate, so the macro and cell variants are not checked.
 - The register files above 4,096 bits map to tiles of register-file macros in synthesis only, and no test runs that variant of cj_rf_1r1w.
