@@ -108,7 +108,7 @@ testing or reading the RTL, with its reason.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
-- The endpoint models (`make model`) follow same-line writes that are set aside at the initiator and held in an exact list at the target, which cj_ep_request and cj_ep_target do not have yet. The RTL still stalls on its counting filters, and the models no longer cover that stall.
+- The endpoint models (`make model`) check same-line writes that are set aside at the initiator and held in an exact list at the target, which cj_ep_request and cj_ep_target do not have yet. The RTL still stalls on its counting filters, and the request side of the pipeline model does not describe it.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the flop models of the RAM wrappers and the latch model of the clock gate, so the macro and cell variants are not checked.
 - The register files above 4,096 bits map to tiles of register-file macros in synthesis only, and no test runs that variant of cj_rf_1r1w.
