@@ -89,7 +89,7 @@ test of the synthesized eight-port node in Icarus Verilog, a release check like 
 | Gate-level eight-port node (1,094,183 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | not run: Icarus needed more than 9.9 GB to compile the netlist and was stopped for lack of memory twice. The same testbench passes on the RTL in 463 cycles (`make test TESTS=node_rtl`) | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 6 of 6 pass | `make elab` |
 | CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 42.5 minutes of wall time and 229 of CPU time, passed (aim missed, see known issues) | `.ci/run` |
-| Endpoint ordering models | no error | 4,869,094 and 797,522 states, no error | `make model` |
+| Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
 
 ## Known issues
 
@@ -115,6 +115,7 @@ testing or reading the RTL, with its reason.
 - `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
 - make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
+- The endpoint models (`make model`) check same-line writes that are set aside at the initiator and held in an exact list at the target, which cj_ep_request and cj_ep_target do not have yet. The RTL still stalls on its counting filters, and the request side of the pipeline model does not describe it.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the latch model of the clock gate, so its ICG cell variant is not checked.
 - endpoint_macros tablefull fails at its seed (2): one read line is answered OKAY where the reference allows only SLVERR. The flop build fails the same way with that seed, so the macro variant is not the cause. It has not been traced, and the reference's timeout bound may be missing the cycles in which completions hold the sweep. The run is listed in `dv/expected_fail.txt`.
