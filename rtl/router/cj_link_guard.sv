@@ -33,35 +33,53 @@ module cj_link_guard #(
   logic        [CommitWidth-1:0] committed_q;
   logic                          open_q;
   logic                          discard;
+  logic                          hold;
   logic                          drain;
   logic                          tail_out;
-  logic                          lost;
+  logic                          sent_q;
+  logic                          sent_lost;
   logic                          counted_q;
   logic                          state_moves;
 
-  // Drain side
+  // Drain side. In the cycle the pin falls the state still shows the link up, and the flit
+  // waits at the drain so that it is discarded in the next cycle.
   assign discard = flit_i.valid && state_q != LinkUp;
-  assign ready_o = port_ready_i || discard;
+  assign hold = !link_up_i && state_q == LinkUp;
+  assign ready_o = discard || (port_ready_i && !hold);
   assign drain = flit_i.valid && ready_o;
   assign tail_out = drain && flit_i.tail;
-  // Each packet that loses a flit counts once, at its first lost flit. That is its head, or a body
-  // flit when the link fell after the head had gone. A flit taken in the cycle the pin falls,
-  // before the state follows, is lost at the output port.
-  assign lost = discard || !link_up_i;
-  assign drop_o = drain && lost && !counted_q;
+
+  always_comb begin
+    flit_o = flit_i;
+    if (discard || hold) begin
+      flit_o.valid = 1'b0;
+    end
+  end
+
+  // A flit handed to the output port in the last cycle before the pin falls is still in its
+  // transmit register when the pin is low, and the port never sends it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= 1'b0;
+    end else if (sent_q || flit_o.valid) begin
+      sent_q <= flit_o.valid && port_ready_i;
+    end
+  end
+
+  assign sent_lost = sent_q && !link_up_i;
+
+  // Each packet that loses a flit counts once, at its first lost flit. That is the flit in the
+  // transmit register, or else the first one discarded at the drain. Both never happen in one
+  // cycle, because the drain holds while the transmit register loses its flit.
+  assign drop_o = sent_lost || (drain && discard && !counted_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counted_q <= 1'b0;
+    end else if (sent_lost) begin
+      counted_q <= open_q;
     end else if (drain) begin
-      counted_q <= !flit_i.tail && (counted_q || lost);
-    end
-  end
-
-  always_comb begin
-    flit_o = flit_i;
-    if (discard) begin
-      flit_o.valid = 1'b0;
+      counted_q <= !flit_i.tail && (counted_q || discard);
     end
   end
 
@@ -113,7 +131,7 @@ module cj_link_guard #(
   // late from the VC allocator, only enters the last OR.
   assign state_moves = link_up_i ? state_q == LinkDown || (state_q == LinkFlush && committed_q == '0)
                                  : state_q != LinkDown;
-  assign active_o = draw_valid_i || drain || state_moves;
+  assign active_o = draw_valid_i || drain || sent_q || state_moves;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -125,6 +143,12 @@ module cj_link_guard #(
   assert property (flit_i.valid && !flit_i.head |-> open_q);
   a_no_head_inside_packet :
   assert property (flit_i.valid && flit_i.head |-> !open_q);
+
+  // One lost packet a cycle at most
+  a_lost_alone :
+  assert property (sent_lost |-> !drain);
+  a_nothing_out_while_down :
+  assert property (!link_up_i |-> !flit_o.valid);
   a_drain_committed :
   assert property (tail_out |-> committed_q != '0 || draw_valid_i);
   a_count_in_range :

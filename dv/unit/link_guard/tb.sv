@@ -70,6 +70,11 @@ module tb;
   int          next_id;
   int          packet_length;
 
+  // The output port's transmit register: a flit handed over in the cycle before the pin falls
+  // never leaves
+  bit          model_sent;
+  bit          model_sent_tail;
+
   // Outcome counts
   int          packets_sent;
   int          packets_dropped;
@@ -78,6 +83,7 @@ module tb;
   int          down_draws;
   int          falls;
   int          gated_cycles;
+  int          sent_losses;
 
   task automatic error(string message);
     errors++;
@@ -101,8 +107,9 @@ module tb;
 
   task automatic check_and_advance(input bit new_link_up, input bit new_draw);
     bit discard;
+    bit hold;
     bit take;
-    bit lost;
+    bit sent_lost;
     int committed_start = model_committed;
 
     // Registered outputs
@@ -121,24 +128,35 @@ module tb;
     drive_drain();
     #1;
 
-    // Drain: flits go on only while the link is up, everything else is discarded
+    // Drain: flits go on only while the link is up, everything else is discarded. In the cycle
+    // the pin falls, before the state follows, the drain holds.
     discard = drain_flit.valid && model_state != LinkUp;
-    if (drain_ready !== (port_ready || discard)) error($sformatf("ready=%b", drain_ready));
-    if (port_flit.valid !== (drain_flit.valid && !discard)) begin
+    hold = !link_up && model_state == LinkUp;
+    if (drain_ready !== (discard || (port_ready && !hold))) error($sformatf("ready=%b", drain_ready));
+    if (port_flit.valid !== (drain_flit.valid && !discard && !hold)) begin
       error($sformatf("flit valid=%b toward the port", port_flit.valid));
     end
     if (port_flit.valid && port_flit.data !== drain_flit.data) error("flit changed on its way");
-    take = drain_flit.valid && (port_ready || discard);
-    // A flit taken while the pin is already low never reaches the link. Every packet that loses a
-    // flit counts once, at the first one it loses.
-    lost = discard || !link_up;
-    if (drop !== (take && lost && !queue[0].counted)) error($sformatf("drop=%b", drop));
+    take = drain_flit.valid && (discard || (port_ready && !hold));
+
+    // Every packet that loses a flit counts once, at the first one it loses: the flit left in the
+    // transmit register as the pin falls, or the first one discarded
+    sent_lost = model_sent && !link_up;
+    if (sent_lost && take) error("a flit taken while the transmit register loses one");
+    if (drop !== (sent_lost || (take && discard && !queue[0].counted))) error($sformatf("drop=%b", drop));
+    if (sent_lost) begin
+      packets_dropped++;
+      sent_losses++;
+      if (!model_sent_tail) queue[0].counted = 1;
+    end
+    model_sent = port_flit.valid && port_ready;
+    model_sent_tail = drain_flit.tail;
     if (port_flit.valid && !queue[0].current) begin
       error($sformatf("packet %0d, committed before the link came up, reaches the link", queue[0].id
             ));
     end
     if (take) begin
-      if (lost && !queue[0].counted) begin
+      if (discard && !queue[0].counted) begin
         packets_dropped++;
         queue[0].counted = 1;
       end
@@ -206,6 +224,7 @@ module tb;
     down_draws = 0;
     falls = 0;
     gated_cycles = 0;
+    sent_losses = 0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("latency=%d", latency)) latency = 6;
     if (!$value$plusargs("down=%d", down_max)) down_max = 20;
@@ -214,6 +233,8 @@ module tb;
     draw_valid = 1'b0;
     port_ready = 1'b0;
     drain_flit = '0;
+    model_sent = 0;
+    model_sent_tail = 0;
     model_state = LinkDown;
     model_committed = 0;
 
@@ -267,7 +288,9 @@ module tb;
              packets_cut);
     $display("%0d falls, %0d flush cycles, %0d draws while down, %0d gated cycles", falls,
              flush_cycles, down_draws, gated_cycles);
-    if (falls == 0 || flush_cycles == 0 || down_draws == 0 || packets_dropped == 0) begin
+    $display("%0d packets lost in the transmit register", sent_losses);
+    if (falls == 0 || flush_cycles == 0 || down_draws == 0 || packets_dropped == 0
+        || sent_losses == 0) begin
       error("restart cases not reached");
     end
     if (gated_cycles == 0) error("the clock gate never closed");
