@@ -42,6 +42,7 @@ module cj_endpoint #(
   logic  initiator_drained;
   logic  target_idle;
   logic  netif_idle;
+  logic  netif_active;
   logic  target_active;
   logic  target_clk;
   logic  netif_clk;
@@ -126,6 +127,7 @@ module cj_endpoint #(
       .route_drop_o      (route_drop_event),
       .cut_o             (cut_event),
       .idle_o            (netif_idle),
+      .active_o          (netif_active),
       .rsp_route_drop_o  (rsp_route_drop_event),
       .estimate_i        (estimate_i),
       .nonminimal_o      (nonminimal_event)
@@ -174,7 +176,8 @@ module cj_endpoint #(
 
   // Section clock gates
   // As in the initiator, each enable is the section's work plus the valids that start new work.
-  // The network interface counts as busy until every credit is home. The start flop marks the
+  // The network interface may sleep with injection credits outstanding, since a returning credit
+  // opens its gate in the cycle it arrives and is counted at that edge. The start flop marks the
   // first cycle after reset for every gate of the endpoint, the initiator's included.
   logic target_enable;
   logic netif_enable;
@@ -189,7 +192,7 @@ module cj_endpoint #(
 
   assign target_enable = !rst_ni || !started_q || target_active || target_in_flit.valid
       || mst_resp_i.b_valid || mst_resp_i.r_valid;
-  assign netif_enable = !rst_ni || !started_q || !netif_idle || request_flit.valid
+  assign netif_enable = !rst_ni || !started_q || netif_active || request_flit.valid
       || target_out_flit.valid || rx_flit_i.valid || tx_credit_i.valid;
 
   cj_clock_gate u_target_gate (
@@ -222,6 +225,13 @@ module cj_endpoint #(
 
   a_responses_sink :
   assert property (response_flit.valid |-> response_ready);
+
+  // The interface sleeps with credits outstanding, and a credit wakes it in its own cycle
+  a_credit_wakes_interface :
+  assert property (tx_credit_i.valid |-> netif_enable);
+  a_interface_sleeps_on_credits :
+  assert property (started_q && !netif_active && !request_flit.valid && !target_out_flit.valid
+      && !rx_flit_i.valid && !tx_credit_i.valid |-> !netif_enable);
   a_sent_from_this_terminal :
   assert property (tx_flit_o.valid && tx_flit_o.head |-> tx_head.src.term == TermWidth'(TermIndex));
 `endif

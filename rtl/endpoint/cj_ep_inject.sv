@@ -24,7 +24,8 @@ module cj_ep_inject #(
     input  cj_pkg::estimate_t                            estimate_i,
     output logic                                         nonminimal_o,
     output logic                                         request_waiting_o,
-    output logic                                         idle_o
+    output logic                                         idle_o,
+    output logic                                         active_o
 );
 
   import cj_pkg::*;
@@ -83,6 +84,8 @@ module cj_ep_inject #(
   logic                                           tx_valid_q;
   flit_t                                          tx_flit_q;
   logic                                           credits_home;
+  logic                                           credits_active;
+  logic                                           staging_empty;
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_inject
     localparam logic [VcWidth-1:0] ClassVc = vc_of(c[0], 2'd0);
@@ -353,16 +356,17 @@ module cj_ep_inject #(
       .ready_o      (vc_ready),
       .used_o       (credits_used),
       .idle_o       (credits_home),
-      /* verilator lint_off PINCONNECTEMPTY */  // the interface's clock is not gated per counter
-      .active_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .active_o     (credits_active)
   );
 
-  // Status
+  // Status. Outstanding credits keep the side from being idle but need no clock, because a
+  // returning credit opens the gate in its own cycle.
   assign request_waiting_o = g_inject[0].d2_valid_q || stage_valid[0];
-  assign idle_o = !tx_valid_q && credits_home && stage_count == '0
+  assign staging_empty = !tx_valid_q && stage_count == '0
       && !g_inject[0].d1_valid_q && !g_inject[0].d2_valid_q
       && !g_inject[1].d1_valid_q && !g_inject[1].d2_valid_q;
+  assign idle_o = staging_empty && credits_home;
+  assign active_o = !staging_empty || credits_active;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);

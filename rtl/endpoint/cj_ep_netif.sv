@@ -30,6 +30,7 @@ module cj_ep_netif #(
     output logic                route_drop_o,
     output logic                cut_o,
     output logic                idle_o,
+    output logic                active_o,
     output logic                rsp_route_drop_o,
     input  cj_pkg::estimate_t   estimate_i,
     output logic                nonminimal_o
@@ -39,6 +40,7 @@ module cj_ep_netif #(
 
   logic                  inject_waiting;
   logic                  inject_idle;
+  logic                  inject_active;
   logic                  eject_waiting;
   logic                  eject_idle;
 
@@ -78,7 +80,8 @@ module cj_ep_netif #(
       .estimate_i        (estimate_i),
       .nonminimal_o      (nonminimal_o),
       .request_waiting_o (inject_waiting),
-      .idle_o            (inject_idle)
+      .idle_o            (inject_idle),
+      .active_o          (inject_active)
   );
 
   cj_ep_eject #(
@@ -99,6 +102,7 @@ module cj_ep_netif #(
       .idle_o           (eject_idle)
   );
 
-  assign idle_o = inject_idle && eject_idle;
+  assign idle_o   = inject_idle && eject_idle;
+  assign active_o = inject_active || !eject_idle;
 
 endmodule

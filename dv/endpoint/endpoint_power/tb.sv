@@ -139,7 +139,12 @@ module tb;
   int wake_response;
   int wake_memory;
   int wake_all_closed;
+  int wake_credit;
   logic [NumGates-1:0] gate_enable_q[NumEndpoints];
+
+  // Injection credits that the network holds back, in order, one queue per endpoint
+  bit credit_hold;
+  credit_t held_credit[NumEndpoints][$];
 
   initial begin
     clk = 1'b0;
@@ -214,6 +219,9 @@ module tb;
         if (gate_enable_q[e] == '0) wake_all_closed++;
       end
       if ((mst_resp[e].b_valid || mst_resp[e].r_valid) && !gate_enable_q[e][3]) wake_memory++;
+      if (tx_credit[e].valid && !gate_enable_q[e][4]) wake_credit++;
+      if (tx_credit[e].valid && gate_enable[e][4] !== 1'b1)
+        fail($sformatf("endpoint %0d: credit on the port with the network interface gate closed", e));
     end
   endfunction
 
@@ -232,7 +240,9 @@ module tb;
         slv_req[e]   <= masters[e].req;
         mst_resp[e]  <= memories[e].rsp;
         rx_flit[e]   <= net.rx_flit[e];
-        tx_credit[e] <= net.tx_credit[e];
+        if (net.tx_credit[e].valid) held_credit[e].push_back(net.tx_credit[e]);
+        if (!credit_hold && held_credit[e].size() != 0) tx_credit[e] <= held_credit[e].pop_front();
+        else tx_credit[e] <= '0;
       end
     end
     if (now > max_cycles) begin
@@ -267,6 +277,35 @@ module tb;
     quiet = 0;
     quiet_windows++;
     quiet_cycles_checked += cycles;
+    pass_check();
+  endtask
+
+  function automatic int credits_held();
+    int total;
+    total = 0;
+    for (int e = 0; e < NumEndpoints; e++) total += held_credit[e].size();
+    return total;
+  endfunction
+
+  // Endpoint 0 writes and reads endpoint 1 while the network keeps their injection credits. Once
+  // the models are idle every gate must stay closed with those credits outstanding, and each credit
+  // then opens the network interface's gate as it returns.
+  task automatic held_credit_window(int bursts, int cycles);
+    int held;
+    credit_hold = 1;
+    masters[0].bursts_left = bursts;
+    wait_idle();
+    repeat (200) @(posedge clk);
+    held = credits_held();
+    $display("%0d injection credits held back at cycle %0d", held, now);
+    if (held == 0) fail("no injection credit was held back");
+    quiet = 1;
+    repeat (cycles) @(posedge clk);
+    quiet = 0;
+    quiet_windows++;
+    quiet_cycles_checked += cycles;
+    credit_hold = 0;
+    while (credits_held() != 0) @(posedge clk);
     pass_check();
   endtask
 
@@ -322,6 +361,8 @@ module tb;
         setup_one_way(bursts);
         wait_idle();
         quiet_window(window);
+        held_credit_window(4, window);
+        quiet_window(window);
       end
 
       // Late and lost responses: the table empties by timeout and late responses land on a quiet endpoint
@@ -360,6 +401,8 @@ module tb;
     wake_response = 0;
     wake_memory = 0;
     wake_all_closed = 0;
+    wake_credit = 0;
+    credit_hold = 0;
     cfg = bench_cfg();
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
     void'($value$plusargs("print_limit=%d", print_limit));
@@ -391,6 +434,7 @@ module tb;
     if (wake_response == 0) fail("no response flit found the network interface gated");
     if (wake_all_closed == 0) fail("no flit arrived at a fully gated endpoint");
     if (scenario == "gaps" && wake_memory == 0) fail("no memory answer found the target side gated");
+    if (scenario == "gaps" && wake_credit == 0) fail("no returning credit found the network interface gated");
     if (quiet_windows == 0 || probed_gates() != NumGates * NumEndpoints)
       fail($sformatf("%0d quiet windows, %0d gates probed", quiet_windows, probed_gates()));
 
@@ -402,8 +446,8 @@ module tb;
              total_bursts, now, check_count, net.forged_count, net.dropped_count, net.late_count);
     $display("quiet windows %0d (%0d cycles), twin mismatches %0d, quiet faults %0d, gated memory accesses %0d",
              quiet_windows, quiet_cycles_checked, mismatches, quiet_faults, gated_accesses);
-    $display("arrivals at a gated section: AXI %0d, request flits %0d, response flits %0d, memory %0d, fully gated %0d",
-             wake_axi, wake_request, wake_response, wake_memory, wake_all_closed);
+    $display("arrivals at a gated section: AXI %0d, request flits %0d, response flits %0d, memory %0d, credits %0d, fully gated %0d",
+             wake_axi, wake_request, wake_response, wake_memory, wake_credit, wake_all_closed);
     foreach (open_cycles[path]) $display("  %s open %0d of %0d cycles", path, open_cycles[path], now);
     if (error_count == 0 && check_count > 0 && total_bursts > 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", error_count);
