@@ -118,30 +118,34 @@ bind cj_regs_counters group_quiet_probe #(
     .enable_i(route_drop_counted || |{ep_route_drop_i, route_drop_i})
 );
 
-// Congestion estimator
+// Congestion estimator, watched once the handshake levels have settled
 bind cj_ugal group_quiet_probe #(
-    .Kind("register load")
+    .Kind    ("register load"),
+    .Settling(1)
 ) u_load_estimate (
     .clk_i   (clk_i),
     .enable_i(estimate_load != '0)
 );
 
 bind cj_ugal group_quiet_probe #(
-    .Kind("register load")
+    .Kind    ("register load"),
+    .Settling(1)
 ) u_load_estimate_loaded (
     .clk_i   (clk_i),
     .enable_i(estimate_loaded_q != '0 || estimate_load != '0)
 );
 
 bind cj_ugal group_quiet_probe #(
-    .Kind("register load")
+    .Kind    ("register load"),
+    .Settling(1)
 ) u_load_broadcast (
     .clk_i   (clk_i),
     .enable_i(estimate_loaded_q != '0)
 );
 
 bind cj_ugal group_quiet_probe #(
-    .Kind("register load")
+    .Kind    ("register load"),
+    .Settling(1)
 ) u_load_table (
     .clk_i   (clk_i),
     .enable_i(table_load)

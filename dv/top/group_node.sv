@@ -19,6 +19,10 @@ module group_node (
     input  logic                [30:8] link_up_i,
     output logic                [30:8] link_ready_o,
     input  logic                       quiet_watch_i,
+    input  logic                       quiet_settled_i,
+    input  int                         quiet_scope_i,
+    output logic                [ 7:0] quiet_credits_out_o,
+    output int                         quiet_netif_probes_o,
     output int                         quiet_gate_probes_o,
     output int                         quiet_sram_probes_o,
     output int                         quiet_file_probes_o,
@@ -58,17 +62,25 @@ module group_node (
   // The quiet probes bind inside this block, which keeps its own copy of group_quiet_pkg, so the window and
   // the totals pass through ports
   always_comb group_quiet_pkg::watching = quiet_watch_i;
+  always_comb group_quiet_pkg::settled = quiet_settled_i;
+  always_comb group_quiet_pkg::scope = quiet_scope_i;
   assign quiet_gate_probes_o = group_quiet_pkg::gate_probes;
   assign quiet_sram_probes_o = group_quiet_pkg::sram_probes;
   assign quiet_file_probes_o = group_quiet_pkg::file_probes;
   assign quiet_enables_o     = group_quiet_pkg::enables_high;
   assign quiet_load_probes_o = group_quiet_pkg::load_probes;
+  assign quiet_netif_probes_o = group_quiet_pkg::netif_probes;
 
   // Terminal link checkers bound in the endpoints
   assign rule_packets_o      = group_rule_pkg::packets;
 
   // Terminal and loopback outputs never sleep, so the window waits for their requests inside the node
   assign quiet_sleep_req_o = u_dfr.sleep_req;
+
+  // Injection credits outstanding per endpoint, which the held-credit check needs as its condition
+  for (genvar k = 0; k < 8; k++) begin : g_credits
+    assign quiet_credits_out_o[k] = !u_dfr.g_endpoint[k].u_endpoint.u_netif.u_inject.credits_home;
+  end
 
   always @(negedge quiet_watch_i) group_quiet_pkg::list_loud();
 

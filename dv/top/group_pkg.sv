@@ -107,6 +107,11 @@ package group_pkg;
     return $sformatf("(%0d,%0d,%0d)", node.group, node.router, node.term);
   endfunction
 
+  function automatic string packet_name(head_t head);
+    return $sformatf("kind %0d line %h from %s to %s tag %0d", head.kind, head.line, node_name(head.src),
+                     node_name(head.dst), head.tag.index);
+  endfunction
+
   function automatic int request_flits(bit write, logic [MaskWidth-1:0] mask);
     if (!write) return 1;
     return (mask[31:0] != 0 && mask[63:32] != 0) ? 3 : 2;
@@ -219,6 +224,9 @@ package group_pkg;
     group_line_state lines[longint];
     ep_burst reads[$];
 
+    // Writes of one ID that found an older write of the line pending under its other name
+    int cross_name_writes;
+
     static function longint key_of(int memory, logic [LineAddrWidth-1:0] line);
       return (longint'(memory) << 26) | longint'(line[25:0]);
     endfunction
@@ -271,16 +279,16 @@ package group_pkg;
         request = burst.lines[l];
         s = state(burst.target, request.line);
 
-        // A line of the issuing cluster can be written through terminal 15 and through its own node ID. The
-        // initiator orders writes of one ID only per address, so the two count as racing like different IDs.
+        // Terminal 15 and the node ID of the issuing cluster name one memory, so its lines are kept by
+        // memory and offset. Writes of one ID to a line wait for each other under either name, and only
+        // writes of different IDs race.
         foreach (s.pending[p]) begin
           ep_line other;
           other = s.pending[p];
-          if (other.burst.master != burst.master || other.burst.ax.id != burst.ax.id || other.line != request.line)
-          begin
+          if (other.burst.master != burst.master || other.burst.ax.id != burst.ax.id) begin
             other.raced |= other.mask & request.mask;
             request.raced |= other.mask & request.mask;
-          end
+          end else if (other.line != request.line) cross_name_writes++;
         end
         s.pending.push_back(request);
 
@@ -615,6 +623,14 @@ package group_pkg;
     int cut_sending;
     int late_flits;
 
+    // A packet still open at a transmit pin when the link fell is cut at its sender only if it is still
+    // open after the edge that follows, because the node sees link-up low one edge after the link does
+    bit judge_cut[2];
+    bit open_at_down[2];
+    head_t tx_head[2];
+    head_t rx_head[2];
+    bit rx_open[2];
+
     // A 3-flit packet whose head has reached end e and whose tail has not
     bit arriving[2];
 
@@ -647,6 +663,7 @@ package group_pkg;
         ack_armed[e] = 0;
         wake_armed[e] = 0;
         arriving[e] = 0;
+        rx_open[e] = 0;
         for (int v = 0; v < NumVcs; v++) used[e][v] = 0;
         watcher[e].reset();
       end
@@ -657,6 +674,7 @@ package group_pkg;
       drop_state();
       hold_until = 0;
       for (int e = 0; e < 2; e++) begin
+        judge_cut[e] = 0;
         meter[e].reset();
         flits_out[e] = 0;
         flits_in[e] = 0;
@@ -665,7 +683,12 @@ package group_pkg;
 
     // Link layer retrained with both nodes running
     function void link_down(int hold);
-      for (int e = 0; e < 2; e++) if (watcher[e].open_vc >= 0) cut_sending++;
+      for (int e = 0; e < 2; e++) begin
+        open_at_down[e] = watcher[e].open_vc >= 0;
+        judge_cut[e] = 1;
+        if (rx_open[e])
+          $display("link trace %0d: %s: end %0d was receiving %s", now, name, e, packet_name(rx_head[e]));
+      end
       drop_state();
       hold_until = now + hold;
       downs++;
@@ -688,7 +711,16 @@ package group_pkg;
         if (tx_flit[e].valid && !up) begin
           flits_out[e]++;
           if (now - down_time > 1) late_flits++;
-          else if (tx_flit[e].head) lost_heads++;
+          else begin
+            if (tx_flit[e].head) begin
+              lost_heads++;
+              tx_head[e] = head_t'(tx_flit[e].data);
+              $display("link trace %0d: %s: end %0d sent %s as the link fell, lost on the lanes", now, name, e,
+                       packet_name(tx_head[e]));
+            end
+            if (tx_flit[e].head) open_at_down[e] = !tx_flit[e].tail;
+            else if (tx_flit[e].tail) open_at_down[e] = 0;
+          end
         end else if (tx_flit[e].valid) begin
           int vc;
           vc = int'(tx_flit[e].vc);
@@ -704,9 +736,19 @@ package group_pkg;
             used[e][vc] += length;
           end
           watcher[e].observe(tx_flit[e], cable_delay);
+          if (tx_flit[e].head) tx_head[e] = head_t'(tx_flit[e].data);
           flits_out[e]++;
           flit_due[e].push_back(now + cable_delay);
           flit_wire[e].push_back(tx_flit[e]);
+        end
+
+        // What the sending node counts of a packet it had open
+        if (judge_cut[e] && !up && now - down_time >= 1) begin
+          judge_cut[e] = 0;
+          if (open_at_down[e]) begin
+            cut_sending++;
+            $display("link trace %0d: %s: end %0d had %s open at its pins", now, name, e, packet_name(tx_head[e]));
+          end
         end
 
         // Credit from end e for flits it received
@@ -730,11 +772,22 @@ package group_pkg;
           busy = 1;
           if (up) begin
             flits_in[other]++;
-            if (rx_flit[other].head) arriving[other] = length_of(rx_flit[other]) == 3;
-            else if (rx_flit[other].tail) arriving[other] = 0;
+            if (rx_flit[other].head) begin
+              arriving[other] = length_of(rx_flit[other]) == 3;
+              rx_head[other] = head_t'(rx_flit[other].data);
+              rx_open[other] = !rx_flit[other].tail;
+            end else if (rx_flit[other].tail) begin
+              arriving[other] = 0;
+              rx_open[other] = 0;
+            end
           end else begin
             stale_flits++;
-            if (rx_flit[other].head) lost_heads++;
+            if (rx_flit[other].head) begin
+              lost_heads++;
+              if (downs > 0)
+                $display("link trace %0d: %s: %s lost on the lanes toward end %0d", now, name,
+                         packet_name(head_t'(rx_flit[other].data)), other);
+            end
           end
         end
         tx_credit[e] = '0;
@@ -848,6 +901,11 @@ package group_pkg;
     int cut_by_node;
     int late_flits;
     bit arriving;
+    bit judge_cut;
+    bit open_at_down;
+    head_t tx_head;
+    head_t rx_head;
+    bit rx_open;
 
     // Lanes toward the node
     flit_t cable_flit[$];
@@ -927,6 +985,7 @@ package group_pkg;
       credits_owed.delete();
       sending = null;
       arriving = 0;
+      rx_open = 0;
       checker_out.reset();
       checker_in.reset();
     endfunction
@@ -934,6 +993,7 @@ package group_pkg;
     function void reset();
       group_packet keep[$];
       drop_state();
+      judge_cut = 0;
       hold_until = 0;
       meter.reset();
       flits_out = 0;
@@ -958,8 +1018,15 @@ package group_pkg;
     // Link retrained while both groups keep running. A packet being received is lost here, and a packet
     // being sent is cut, which the node completes with filler flits.
     function void link_down(int hold);
-      foreach (assembly[v]) if (assembly[v].size() > 0) lost_packets++;
-      if (checker_out.open_vc >= 0) cut_by_node++;
+      foreach (assembly[v])
+      if (assembly[v].size() > 0) begin
+        lost_packets++;
+        $display("link trace %0d: group %0d lost %s, of which it had %0d flits", now, group,
+                 packet_name(head_t'(assembly[v][0].data)), assembly[v].size());
+      end
+      if (rx_open) $display("link trace %0d: global %0d.%0d was receiving %s", now, router, port, packet_name(rx_head));
+      open_at_down = checker_out.open_vc >= 0;
+      judge_cut = 1;
       drop_state();
       hold_until = now + hold;
       downs++;
@@ -1149,6 +1216,7 @@ package group_pkg;
       foreach (flits[i])
       if (flits[i].poison) begin
         poisoned_packets++;
+        $display("link trace %0d: group %0d dropped cut %s", now, group, packet_name(request));
         return;
       end
       if (transit != null && transit.take(this, flits)) return;
@@ -1246,12 +1314,22 @@ package group_pkg;
       if (tx_flit.valid && !up) begin
         flits_out++;
         if (now - down_time > 1) late_flits++;
-        else if (tx_flit.head) lost_packets++;
+        else begin
+          if (tx_flit.head) begin
+            lost_packets++;
+            tx_head = head_t'(tx_flit.data);
+            $display("link trace %0d: global %0d.%0d sent %s as the link fell, lost", now, router, port,
+                     packet_name(tx_head));
+          end
+          if (tx_flit.head) open_at_down = !tx_flit.tail;
+          else if (tx_flit.tail) open_at_down = 0;
+        end
       end else if (tx_flit.valid) begin
         int vc;
         vc = int'(tx_flit.vc);
         if (sleep_req || sleep_ack) fail($sformatf("remote group %0d: flit sent while asleep", group));
         checker_out.observe(tx_flit, 0);
+        if (tx_flit.head) tx_head = head_t'(tx_flit.data);
         flits_out++;
         if (tx_flit.head && vc < NumVcs) begin
           int length;
@@ -1269,6 +1347,13 @@ package group_pkg;
           end
         end
         credits_owed.push_back(vc);
+      end
+      if (judge_cut && !up && now - down_time >= 1) begin
+        judge_cut = 0;
+        if (open_at_down) begin
+          cut_by_node++;
+          $display("link trace %0d: global %0d.%0d had %s open at its pins", now, router, port, packet_name(tx_head));
+        end
       end
       if (credits_owed.size() > 0 && chance(credit_percent)) begin
         credit_cable.push_back(credits_owed.pop_front());
@@ -1343,12 +1428,23 @@ package group_pkg;
           busy = 1;
           if (!up) begin
             stale_flits++;
-            if (rx_flit.head) lost_heads++;
+            if (rx_flit.head) begin
+              lost_heads++;
+              if (downs > 0)
+                $display("link trace %0d: group %0d: %s lost on the cable", now, group,
+                         packet_name(head_t'(rx_flit.data)));
+            end
           end else begin
             flits_in++;
             if (rx_flit.head) count_head(head_t'(rx_flit.data), kind);
-            if (rx_flit.head) arriving = length_of(rx_flit) == 3;
-            else if (rx_flit.tail) arriving = 0;
+            if (rx_flit.head) begin
+              arriving = length_of(rx_flit) == 3;
+              rx_head = head_t'(rx_flit.data);
+              rx_open = !rx_flit.tail;
+            end else if (rx_flit.tail) begin
+              arriving = 0;
+              rx_open = 0;
+            end
           end
         end
         if (credit_cable.size() > 0 && credit_cable_due[0] <= now) begin

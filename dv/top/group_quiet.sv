@@ -3,6 +3,11 @@ package group_quiet_pkg;
 
   bit watching;
   int watched[string];
+
+  // The congestion estimators settle after the node is quiet, so their probes wait for this flag.
+  // A scope of 0 watches every probe, and k + 1 the network interface gate of endpoint k alone.
+  bit settled;
+  int scope;
   int loud[string];
 
   // Totals for a Verilator hierarchical block, whose copy of this package is its own and is read through ports
@@ -10,6 +15,7 @@ package group_quiet_pkg;
   int sram_probes;
   int file_probes;
   int load_probes;
+  int netif_probes;
   int enables_high;
 
   function automatic void add_probe(string kind);
@@ -21,6 +27,23 @@ package group_quiet_pkg;
       "register load": load_probes++;
       default: file_probes++;
     endcase
+  endfunction
+
+  function automatic bit watched_now(bit settling, int netif_of);
+    if (!watching) return 0;
+    if (scope != 0) return netif_of + 1 == scope;
+    return !settling || settled;
+  endfunction
+
+  // Endpoint whose network interface gate a probe sits in, or -1
+  function automatic int netif_of(string path);
+    int found;
+    found = -1;
+    for (int i = 0; i + 12 <= path.len(); i++) if (path.substr(i, i + 11) == "u_netif_gate") found = i;
+    if (found < 0) return -1;
+    for (int i = found - 11; i >= 0; i--)
+    if (path.substr(i, i + 10) == "g_endpoint[") return int'(path.getc(i + 11)) - 48;
+    return -1;
   endfunction
 
   function automatic void enable_seen(string name);
@@ -61,17 +84,25 @@ package group_quiet_pkg;
 endpackage
 
 module group_quiet_probe #(
-    parameter string Kind = "clock gate"
+    parameter string Kind = "clock gate",
+    parameter bit Settling = 0
 ) (
     input logic clk_i,
     input logic enable_i
 );
 
-  initial group_quiet_pkg::add_probe(Kind);
+  int netif;
+
+  initial begin
+    group_quiet_pkg::add_probe(Kind);
+    netif = group_quiet_pkg::netif_of($sformatf("%m"));
+    if (netif >= 0) group_quiet_pkg::netif_probes++;
+  end
 
   // An unknown enable counts as high
   always @(posedge clk_i) begin
-    if (group_quiet_pkg::watching && enable_i !== 1'b0) group_quiet_pkg::enable_seen($sformatf("%m"));
+    if (group_quiet_pkg::watched_now(Settling, netif) && enable_i !== 1'b0)
+      group_quiet_pkg::enable_seen($sformatf("%m"));
   end
 
 endmodule

@@ -20,6 +20,8 @@ module tb;
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic quiet_watch = 1'b0;
+  logic quiet_settled = 1'b0;
+  int quiet_scope[NumRouters] = '{default: 0};
   longint cycle;
   longint max_cycles;
   string scenario;
@@ -46,6 +48,8 @@ module tb;
   int quiet_enables[NumRouters];
   logic [31:0] quiet_sleep_req[NumRouters];
   int quiet_load_probes[NumRouters];
+  logic [7:0] quiet_credits_out[NumRouters];
+  int quiet_netif_probes[NumRouters];
   int rule_packets[NumRouters];
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_node
@@ -68,6 +72,10 @@ module tb;
         .link_up_i       (link_up[r]),
         .link_ready_o    (link_ready[r]),
         .quiet_watch_i      (quiet_watch),
+        .quiet_settled_i    (quiet_settled),
+        .quiet_scope_i      (quiet_scope[r]),
+        .quiet_credits_out_o(quiet_credits_out[r]),
+        .quiet_netif_probes_o(quiet_netif_probes[r]),
         .quiet_gate_probes_o(quiet_gate_probes[r]),
         .quiet_sram_probes_o(quiet_sram_probes[r]),
         .quiet_file_probes_o(quiet_file_probes[r]),
@@ -732,6 +740,25 @@ module tb;
       if (peak[r] <= LocalDepth) fail($sformatf("router %0d: loopback load reached only %0d flits", r, peak[r]));
       else pass_check();
     end
+
+    // Each cluster writes and reads four lines of its own memory with one ID, through terminal 15 and
+    // through its node ID, so writes under both names meet on one line and must land in order
+    for (int r = 0; r < NumRouters; r++)
+    for (int t = 0; t < TermsUsed; t++) begin
+      master[r][t].hot_router = r;
+      master[r][t].hot_term = t;
+      master[r][t].num_ids = 1;
+      master[r][t].window = 'h100;
+      master[r][t].max_len = 3;
+      master[r][t].max_outstanding = 8;
+      master[r][t].write_percent = 60;
+    end
+    set_masters('{0, 0, 1, 1, 0}, bursts);
+    wait_traffic();
+    $display("loopback: %0d writes met an older write of their ID to the line under its other name",
+             memref.cross_name_writes);
+    if (memref.cross_name_writes == 0) fail("loopback: no write met one of its ID under the other name of the line");
+    else pass_check();
   endtask
 
   task automatic run_hot_cluster();
@@ -961,6 +988,24 @@ module tb;
     foreach (pin_history[r][i]) $display("quiet:   router %0d at %s", r, pin_history[r][i]);
   endfunction
 
+  // The estimates follow the handshake levels two cycles late, so the estimator loads until the edge after
+  // the one that first samples a change. Its probes watch from the edge after that. Edges are numbered as
+  // cycle numbers them, and at a falling edge cycle already holds the number of the next rising one.
+  localparam int EstimateLag = 2;
+  longint handshake_edge = 0;
+  logic [30:8] seen_ack[NumRouters];
+  logic [31:0] seen_req[NumRouters];
+
+  always @(negedge clk) begin
+    for (int r = 0; r < NumRouters; r++)
+    if (sleep_ack[r] !== seen_ack[r] || quiet_sleep_req[r] !== seen_req[r]) begin
+      handshake_edge = cycle;
+      seen_ack[r] = sleep_ack[r];
+      seen_req[r] = quiet_sleep_req[r];
+    end
+    quiet_settled = cycle >= handshake_edge + EstimateLag;
+  end
+
   // Traffic stopped, every link port asleep and every terminal and loopback output with its sleep request
   // high, as sampled at this edge
   function automatic bit node_quiet();
@@ -1010,6 +1055,8 @@ module tb;
       quiet_watch = 1'b1;
       cycles = 0;
       openings++;
+      $display("quiet: window %0d opens at edge %0d, %0d edges after the last handshake change", openings, cycle,
+               cycle - handshake_edge);
       while (cycles < window) begin
         @(negedge clk);
         if (quiet_event) break;
@@ -1030,6 +1077,52 @@ module tb;
     if (cycles < window) fail($sformatf("no quiet window of %0d cycles without an event in %0d tries", window, openings));
     else if (loud != 0) fail("enables rose with traffic stopped and links asleep");
     else pass_check();
+
+    run_held_credits();
+  endtask
+
+  // Cluster (0,0) reads cluster (0,1) while that memory takes nothing. The target table and the
+  // ejection buffer fill, and the last requests wait in the router's terminal input with endpoint 0's
+  // injection credits outstanding. Nothing else reaches endpoint 0's network interface, so its gate must
+  // stay closed until the memory takes requests again. 110 one-flit reads leave between 1 and 27 of them
+  // in the terminal input, whose request VCs take 37, so none is left behind in the endpoint.
+  task automatic run_held_credits();
+    group_master source;
+    int window, enables_before, credits_out;
+    window = 2000;
+    stress_masters('{0, 0, 0, 1, 0}, 0);
+    source = master[0][0];
+    source.hot_router = 0;
+    source.hot_term = 1;
+    source.max_outstanding = 110;
+    source.bursts_left = 110;
+    memory[0][1].hold_ready_percent = 0;
+    memory[0][1].hold_until = now + 1000000;
+    while (source.bursts_left > 0 || source.ar_pending.size() > 0 || source.aw_pending.size() > 0) @(posedge clk);
+    repeat (300) @(negedge clk);
+
+    if (quiet_netif_probes[0] != 8) fail($sformatf("held credits: %0d network interface gate probes in router 0, expected 8",
+                                                   quiet_netif_probes[0]));
+    for (int r = 0; r < NumRouters; r++) quiet_scope[r] = (r == 0) ? 1 : 99;
+    enables_before = quiet_enables[0];
+    credits_out = 0;
+    quiet_watch = 1'b1;
+    for (int c = 0; c < window; c++) begin
+      @(negedge clk);
+      if (quiet_credits_out[0][0]) credits_out++;
+    end
+    quiet_watch = 1'b0;
+    @(negedge clk);
+    for (int r = 0; r < NumRouters; r++) quiet_scope[r] = 0;
+    $display("held credits: endpoint 0 had injection credits outstanding in %0d of %0d cycles, its gate %0d enables high",
+             credits_out, window, quiet_enables[0] - enables_before);
+    if (credits_out != window) fail("held credits: endpoint 0 did not keep its injection credits outstanding");
+    else if (quiet_enables[0] != enables_before)
+      fail("held credits: the network interface gate opened with only credits outstanding");
+    else pass_check();
+
+    memory[0][1].hold_until = now;
+    wait_traffic();
   endtask
 
   function automatic bit remotes_idle();
