@@ -78,7 +78,8 @@ covers it yet.
        waits on itself.
      - The loopback sets the lookahead from the swapped destination, and an assertion checks that input 31
        never routes to port 31.
-     - loopback (swap, VC and lookahead rule), group_level (loopback scenario, bulk reads and writes)
+     - loopback (swap, VC and lookahead rule), group_level (loopback scenario, bulk reads and writes, and
+       same-ID writes to one line through terminal 15 and the node ID)
    * - D9
      - high
      - Inputs A and B share a row. B's packet owns output VC (X, v) and its body waits for the switch. A's
@@ -94,9 +95,10 @@ covers it yet.
      - Nothing is clocked without an event. Configuration registers load on APB writes, counters on
        increments, idle timers stop in sleep, sleep time comes from a time base and stamps, and column-buffer
        gates sit behind a parent gate per output.
-     - router_smoke (router gate enables low while asleep), router_level (quiet scenario), endpoint_power.
-       group_level (quiet scenario, with the load enables of every register outside the gates) and make
-       gatecheck. The idle-power run has not been made.
+     - router_smoke (router gate enables low while asleep), router_level (quiet scenario), endpoint_power
+       (also with injection credits outstanding), group_level (quiet scenario, with the load enables of every
+       register outside the gates, and a terminal input holding an endpoint's credits) and make gatecheck.
+       The idle-power run has not been made.
    * - D11
      - high
      - A blocked class starves the other. With 13 request flits held in a 16-flit ejection buffer, read
@@ -188,8 +190,9 @@ afterwards.
      - When link-up falls mid-packet the input completes the packet with filler flits, forwarded to the
        endpoint, which drops and counts it. The output's link guard discards what is committed to it while
        the link is down and keeps discarding after link-up until none is left, before its counts go live.
-     - input_port (fillers), link_guard, router_level (linkdown, filler). group_level linkreset runs it in
-       the group and fails today (README known issues)
+     - input_port (fillers), link_guard (also a packet whose last flit is in the transmit register as
+       link-up falls), router_level (linkdown, filler), group_level (linkreset, every timeout matched by a
+       counted loss)
    * - C2
      - high
      - The terminal credit manager sees one shared pool with a class share while the ejection buffer has a

@@ -149,7 +149,9 @@ While ``link_up_i`` is low the port discards every received flit, returns no cre
 credits, holds its credit counts at their initial values and sends nothing. A flit or credit on the pins in a
 cycle where ``link_up_i`` is low is discarded. Packets already committed to the output (granted at this router
 but not yet sent) are discarded whole as they reach it, including the rest of a packet that was being sent when
-the link went down, and each counts once in ``ROUTE_DROPS``. A head that arrives at this router for an output
+the link went down, and each counts once in ``ROUTE_DROPS``. A packet has been sent only once its tail was
+on the transmit pins in a cycle with ``link_up_i`` high. One whose last flit sat in the transmit register as
+``link_up_i`` fell is therefore discarded and counted too. A head that arrives at this router for an output
 whose link is down is dropped whole at its input and counted in ``ROUTE_DROPS`` as well. After ``link_up_i``
 rises, packets committed while the link was down are still discarded, and the output sends again once none of
 them is left.
@@ -324,7 +326,9 @@ where U[p][c] is the sum of used[v] over the three VCs of class c (the flits sen
 see `Credit channel`_) and S[p] is 1 while the sleep request or the sleep acknowledge of output p is high,
 else 0. A port that is asleep or waking is therefore charged the penalty on top of its queue. A decision made
 in cycle t uses the counts and handshake levels of cycle t - 2. The estimate exists for every port, whatever
-its role.
+its role. A change of a count or handshake level in cycle c reaches the estimate registers at the end of cycle
+c and the copies that the decisions read at the end of cycle c + 1, so the estimator loads in those two cycles
+and not after (see `Idle power`_).
 
 Source decision
 '''''''''''''''
@@ -449,6 +453,20 @@ Everything else is clocked only by its own events. Every clock gate, SRAM and re
 ``cj_clock_gate``, ``cj_sram_sp`` and ``cj_rf_1r1w`` wrappers, so a testbench can watch all enables by binding
 to those three modules. None of them is on the list above.
 
+The congestion estimator settles after the node goes quiet. Its registers (estimates, their broadcast copy and
+the progressive table of cj_ugal) follow the handshake levels two cycles late, as `Congestion estimate`_ gives
+it. When the last sleep request or acknowledge change happens in cycle h, they may still load in cycle h + 1,
+which can be the first cycle after the node is quiet, and the rule above holds for them from cycle h + 2. For
+example, a terminal output that raises its sleep request last, in cycle h, makes the node quiet in cycle h,
+and its estimate is copied for the decisions at the end of cycle h + 1. Every other register and enable is
+quiet from cycle h + 1. The estimator sees no clock gate, so this delay never opens one.
+
+An endpoint's network interface does not wait for its injection credits to come home before it closes its
+gate. With flits of the endpoint held in the router's terminal input and nothing else to do, the gate is
+closed. A returning credit opens it in the cycle the credit is on the port, and the credit is counted at the
+end of that cycle, as it would be with the clock running. The wake therefore costs no cycle, and a packet that
+reaches the interface later finds its counts up to date.
+
 Initiator ports
 ---------------
 
@@ -480,8 +498,10 @@ OKAY). Data on a beat with an error response are undefined.
 
 A write line request to a line that already has an older write outstanding from the same AWID is held back
 until the older one has completed at the initiator. The check uses a hash of (ID, line), so an unrelated
-write can occasionally be delayed too, but never reordered. The WRAP example above, as a write, sends its
-second request for line 0x40 only after the first has been answered.
+write can occasionally be delayed too, but never reordered. The hash leaves out the node field, because a
+cluster reaches its own memory both through its node ID and through terminal 15 of its router. A line named
+both ways is one line for this rule, so same-ID writes through the two names land in issue order. The WRAP
+example above, as a write, sends its second request for line 0x40 only after the first has been answered.
 
 Exclusive accesses (AxLOCK = 1) are carried out as normal accesses and answered OKAY, which AXI defines as
 exclusive failure. A decode error (see `Node IDs and addresses`_) is answered DECERR for the whole burst in

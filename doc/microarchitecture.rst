@@ -131,8 +131,13 @@ State          Entered                                          Output side
 =============  ===============================================  ==========================================
 
 Discarding in ``LinkDown`` includes the rest of a packet whose head was already on the link when it fell,
-which the far end completes with filler flits. Every discarded head pulses ``drop_o`` once, and that packet
-counts in ROUTE_DROPS. Packets never interleave at the drain, so one open-packet flag is enough to check the
+which the far end completes with filler flits. Each packet that loses a flit pulses ``drop_o`` once and
+counts in ROUTE_DROPS. The state still shows ``LinkUp`` in the cycle that ``link_up`` falls, and the flit
+handed to the output port in the cycle before is then sitting in the transmit register, which never sends it.
+We count that flit's packet in this cycle and hold the drain for the cycle, so the next flit is discarded in
+``LinkDown`` and two packets never need counting in one cycle. For example, if a one-flit read request
+reaches the transmit register in the last cycle with the link up, it is counted although the guard drained
+it as a normal flit. Packets never interleave at the drain, so one open-packet flag is enough to check the
 framing. Because no VC is ready in ``LinkFlush``, nothing new is committed there, and the flush ends once the
 packets of the down period and those cut by the fall have drained. Only then do counts go live, so nothing
 drawn against the old far-end buffer reaches the new one. New heads for a down output are dropped at
@@ -578,8 +583,9 @@ reorder buffer     cj_ep_reorder    receive register, line walks, R read        
 target side        cj_ep_target     decide register, memory request             request flit from the network
                                     registers, a captured B or whole R, the     interface, BVALID or RVALID from the
                                     response emitter                            memory
-network interface  cj_ep_netif      anything that clears ``idle_o``, credits    flit to inject from either class,
-                                    outstanding included                        received flit, returned credit
+network interface  cj_ep_netif      staged or ejected flits, a credit count or  flit to inject from either class,
+                                    ready bit to settle (not credits            received flit, returned credit
+                                    outstanding)
 =================  ===============  ==========================================  ======================================
 
 A few cases needed thought:
@@ -601,7 +607,11 @@ A few cases needed thought:
 * The target side is not clocked while it only waits for the memory. BVALID and RVALID wake it, and the
   BREADY and RREADY flops were already correct when the gate closed.
 * The link has no ready. A flit or credit that arrives at a gated network interface opens the gate in the
-  cycle it is on the pins, so it is taken exactly as on an ungated interface.
+  cycle it is on the pins, so it is taken exactly as on an ungated interface. This lets the interface sleep
+  with injection credits outstanding, for example while its flits wait in the router's terminal input behind
+  a stalled memory. The credit manager's own ``active_o`` keeps the gate open for a class cap change or a ready
+  bit that has not settled yet, and ``idle_o`` (which feeds ``STATUS.EP_DRAINED``) still waits for every
+  credit.
 
 The timeout sweep and its epoch counter run only while an entry is in use, because only then can anything time
 out. The in-use count and the ring counts load only when they change.

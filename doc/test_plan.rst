@@ -107,7 +107,15 @@ specification defines it, which includes the sleep requests of the terminal and 
 ``group_node`` brings out the router's sleep requests too. An event on the pins of a node (a flit or credit on a
 link port, an AXI request, an APB access, or a change of link-up or sleep acknowledge) ends the window, and
 the enables sampled in the cycle of the event are not counted. A new window then opens once the nodes are quiet
-again, and the run fails if four windows in a row are cut short. It also fails when a node has fewer probes than
+again, and the run fails if four windows in a row are cut short. The congestion estimator's four load probes
+start two edges after the last change of any sleep request or acknowledge of the group, because its estimate
+follows those levels two cycles late. Every other probe is watched from the first edge of the window.
+
+The quiet scenario ends with credits held in a terminal input. Cluster (0, 0) sends 110 reads to cluster
+(0, 1), whose memory takes nothing, so the target table and the ejection buffer fill and the last reads wait
+in router 0's terminal input with endpoint 0's injection credits outstanding. For 2,000 cycles the network
+interface gate of endpoint 0 must not open, and ``group_node`` reports that the credits stay outstanding, or
+the check proves nothing. It also fails when a node has fewer probes than
 the gates and banks listed in the microarchitecture (425 clock gates, 80 SRAM banks), no register-file probe, or
 counts that differ from the other nodes. When a probe fires in a window, the run names it with the edge that
 sampled it and prints the last 48 changes on that node's pins (flits, credits, AXI and APB activity, and the
@@ -180,7 +188,10 @@ memory latencies of 100 to 500) so that requests, responses and memory answers l
 one-way round sends only from endpoint 0 to endpoint 1, and the late scenario lets timeouts empty the tables
 before late responses arrive. In each quiet window every gate enable and every SRAM and register-file enable
 of the gated endpoints must stay low, and in every cycle a memory enable without a clock edge behind it is an
-error. The run fails if no arrival found its section gated.
+error. After the one-way round the network holds back the injection credits of four more bursts, and a quiet
+window runs with those credits outstanding, so the network interface gate must be closed then too. The
+credits are then returned, and a credit on the port while the interface gate's enable is low is an error. The
+run fails if no arrival found its section gated, returning credits included.
 
 Group test
 ----------
@@ -238,7 +249,10 @@ local          random bursts within the group
 remote         one read through a transit router at zero load (hop latency, specified 9 cycles pin to
                pin), then mostly remote traffic with decode errors and memory errors, links sleeping
 loopback       bulk reads and writes to terminal 15 of the issuing router, each node holding more loopback
-               flits in flight than port 31 can buffer
+               flits in flight than port 31 can buffer, then each cluster writing and reading four lines of
+               its own memory with one ID through both terminal 15 and its node ID. The reference keeps
+               one line per memory and offset, so same-ID writes under both names must land in order, and
+               at least one must meet an older write of its ID under the other name
 hot            every master and every remote group writes and reads cluster (1, 0)
 apb            RWD writes while enabled and while not drained, RO and unmapped accesses, RW writes under
                traffic
@@ -375,9 +389,14 @@ Run                                    Checks
                                        report link ready. Lines caught by a link going down may end OKAY or
                                        SLVERR, every other line must end OKAY, and the timeouts must equal the
                                        packets lost: ``CUT_PACKETS`` plus ``ROUTE_DROPS`` plus the heads lost on
-                                       the lanes or in a remote group. At least one packet completed with filler
-                                       flits must reach its destination. Each timeout prints its line, the cycles
-                                       of issue and SLVERR, and whether the request reached its remote group
+                                       the lanes or in a remote group, less the packets that a node was sending
+                                       as its link fell, which count both in ``ROUTE_DROPS`` and where their
+                                       first flits end. A node sees link-up fall one edge after the link model,
+                                       so a packet counts as being sent only if it is still open at the transmit
+                                       pins after that edge. At least one packet completed with filler flits
+                                       must reach its destination. Each timeout prints its line, the cycles of
+                                       issue and SLVERR, and whether the request reached its remote group, and
+                                       each packet caught on a link going down is printed with its line
 ``hotstall``                           cluster (1, 0) is the hot spot of two routers and of the remote groups,
                                        and its memory takes no request for 7,000 cycles. The terminal link
                                        checker holds the ejection buffer to B = 50 with 16 per class, and the

@@ -71,11 +71,11 @@ models of the endpoint ordering protocol) run outside CI.
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Setup slack, whole cj_router (4,220,556 cells from Yosys, 4,875,237 after repair_design of every module) | no negative slack at 2,604 ps | missed by 79 ps: 150 of 769,812 endpoints fail (total -4,925 ps), in the crossbar's sequence registers, and the worst path of both failing kinds starts at the receive pins (`rx_flit_i`, 1,042 ps outside the block); next worst +47 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +72 ps on the credit managers' pool counts, the clock enables at the gates +981 ps | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
-| Setup slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met on every register and pin path, worst +58 ps (`idle_time_i` into the output port's clock enable) | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
-| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject) | no negative slack at 2,604 ps | met register to register, transmit flops to the receive register +2,137 ps, input port credits to the endpoint +1,457 ps, measured before the input port's timing changes | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
+| Setup slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met on every register and pin path, worst +58 ps (`idle_time_i` into the output port's clock enable), measured before the link guard's drain hold as link-up falls | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
+| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject) | no negative slack at 2,604 ps | met register to register, transmit flops to the receive register +2,137 ps, input port credits to the endpoint +1,457 ps, measured before the input port's timing changes and before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
 | Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
-| Setup slack, cj_endpoint (307,976 cells after repair_design) | no negative slack at 2,604 ps | met, worst +240 ps from `estimate_i` into injection staging, every AXI output from a flop, one pass-through left (`cfg_i` to `slv_resp_o`, +1,512 ps) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
-| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
+| Setup slack, cj_endpoint (307,976 cells after repair_design) | no negative slack at 2,604 ps | met, worst +240 ps from `estimate_i` into injection staging, every AXI output from a flop, one pass-through left (`cfg_i` to `slv_resp_o`, +1,512 ps), measured before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
@@ -91,8 +91,8 @@ Each line is a target missed or not measured, a failing test kept in the suite, 
 testing or reading the RTL, with its reason.
 
 - Accepted throughput misses its targets in the group: uniform random reaches 66.6% (minimal), 50.8% (UGAL-L) and 50.6% (progressive) against 75%, and group shift under UGAL-L 11.2% against 40%. This follows the wormhole build, whose allocator was tuned five ways, and the cut-through rebuild. UGAL-L and progressive accept less than minimal routing, so their decisions divert too much traffic, which has not been traced. The runs are listed in `dv/expected_fail.txt`.
-- group_level quiet fails: in router 3 the congestion estimator loads its broadcast copy and re-evaluation table in the first cycle of the 5,000-cycle idle window, while every clock gate stays closed. The terminal's sleep request rises last, and the estimate of every port, terminals included, follows the sleep levels of two cycles before, so its second stage loads one cycle after the window opens. Either the estimate should ignore terminal and loopback ports or the window should open two cycles after the last sleep request changes, which is a change to the specification and the UGAL reference model that has not been made. The run is listed in `dv/expected_fail.txt`.
-- group_level linkreset fails: 8 of 169 timeouts have no lost, cut or discarded packet to account for them, which has not been traced. The run is listed in `dv/expected_fail.txt`.
+- group_level quiet failed because the congestion estimator loads its broadcast copy and progressive table in the first cycle of the idle window, two cycles after the last sleep request rises. The specification now states that settling, and the scenario watches the estimator's loads from two edges after the last handshake change. It also gained a phase with an endpoint's injection credits held in its terminal input. The run has not been repeated since these changes, so it stays in `dv/expected_fail.txt`.
+- group_level linkreset failed with 8 of 169 timeouts unaccounted for. Two causes were found by reading the RTL and the link models: the link guard did not count a packet whose last flit sat in the output port's transmit register as link-up fell (fixed, `make test TESTS=link_guard`), and the testbench judged which packets a node was sending one edge before the node sees link-up fall. The run has not been repeated since these changes, so it stays in `dv/expected_fail.txt`.
 - group_level twostall fails because in one of its three rounds a target table does not fill while its memory stalls, so the case of two routers with full target tables and responses queued behind requests (design review C3) is covered only by the allocator test. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
@@ -112,11 +112,11 @@ testing or reading the RTL, with its reason.
 - `make gatecheck` reads the flop models of the RAM wrappers and the latch model of the clock gate, so the macro and cell variants are not checked.
 - The register files above 4,096 bits map to tiles of register-file macros in synthesis only, and no test runs that variant of cj_rf_1r1w.
 - Verilator clears a flop with an asynchronous reset only on an edge of its reset net, so `group_node` starts the reset synchronizer at 1 and a power-up with the synchronizer at 0 is not simulated.
-- A cluster's memory can be reached through its node ID and through terminal 15 of its router, and the group memory model does not treat the two addresses as one line when it checks same-line writes.
-- An endpoint's network interface stays clocked while any of its injection credits is outstanding, so flits waiting in the router's terminal input keep that section's gate open.
 - A head's age stays exact in a column buffer for 131,072 cycles, after which the 18-bit stamp difference wraps. Only a link that breaks its wake bound can hold a head that long.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
 - CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
+- The link guard's drain hold as link-up falls and the network interface's clock enable, which now takes the credit manager's activity instead of its credit count, have not been through synthesis (cj_syn_drain, cj_syn_inject, cj_endpoint and cj_syn_counters were measured before).
+- The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
