@@ -192,7 +192,7 @@ afterwards.
        the link is down and keeps discarding after link-up until none is left, before its counts go live.
      - input_port (fillers), link_guard (also a packet whose last flit is in the transmit register as
        link-up falls), router_level (linkdown, filler), group_level (linkreset, every timeout matched by a
-       counted loss)
+       counted loss, not yet run since the link guard fix)
    * - C2
      - high
      - The terminal credit manager sees one shared pool with a class share while the ejection buffer has a

@@ -118,5 +118,6 @@ testing or reading the RTL, with its reason.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
 - CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
 - The link guard's drain hold as link-up falls and the network interface's clock enable, which now takes the credit manager's activity instead of its credit count, have not been through synthesis (cj_syn_drain, cj_syn_inject, cj_endpoint and cj_syn_counters were measured before).
+- The phase of group_level loopback that writes one line through terminal 15 and the node ID has not been run in the group yet. The reference's expectation for it was checked alone: one line gives exactly the later write, the old model took either write or the old value, and a copy planted with two lines fails on the correct memory.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
