@@ -383,9 +383,13 @@ Run                                    Checks
                                        checker holds the ejection buffer to B = 50 with 16 per class, and the
                                        responses to four other masters, cluster (1, 0) among them, keep at
                                        least half of the rate they had before the stall
-``twostall``                           clusters (0, 0) and (1, 0) write and read each other while both memories
-                                       take requests until their 64-entry target tables are full and answer
-                                       none, three times. The run must complete under the cycle watchdog
+``twostall``                           clusters (0, 0) and (1, 0) read each other while both memories take
+                                       requests and answer none, in three rounds. Each round starts from a
+                                       drained group with 60 new bursts per master, and both memory ports must
+                                       hold 64 transactions (a full target table) within 3,000 cycles. The
+                                       tables then stay full for 1,000 cycles with responses queued behind
+                                       requests before the memories answer. The log gives the cycle at which
+                                       each table filled, and the run must complete under the cycle watchdog
 ``storm``                              every cluster writes to every other with memory backpressure and both
                                        class caps at 3, their smallest legal value, under the cycle watchdog
 ``tablefull``                          cluster (0, 0) keeps single-line bursts of one ID outstanding to the slow

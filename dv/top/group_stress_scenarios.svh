@@ -204,12 +204,16 @@
     wait_remotes();
   endtask
 
-  // Clusters (0,0) and (1,0) write and read each other while both memories take requests until their
-  // target tables are full and answer none, so the responses queue behind requests at both terminal
-  // inputs. The run must finish under the cycle watchdog.
+  // Clusters (0,0) and (1,0) read each other while both memories take requests and answer none, until both
+  // target tables are full and responses queue behind requests at both terminal inputs. Every round starts
+  // from a drained group with a new supply of bursts, so that each one fills both tables. The run must
+  // finish under the cycle watchdog.
   // Reads only, because a write whose line hash matches a held write stops the target's queue while the
   // memory stalls, and the table would not fill
   task automatic run_two_stall();
+    int fill_limit, full_hold;
+    fill_limit = 3000;
+    full_hold = 1000;
     stress_masters('{0, 0, 0, 1, 0}, 0);
     for (int r = 0; r < 2; r++)
     for (int t = 0; t < TermsUsed; t++) begin
@@ -219,20 +223,44 @@
       master[r][t].num_ids = 8;
       master[r][t].max_len = 5;
       master[r][t].max_outstanding = 64;
-      master[r][t].bursts_left = bursts;
     end
+
     for (int round = 0; round < 3; round++) begin
+      longint start;
+      int filled[2];
+
+      // Stall both memories and feed their requesters
+      start = now;
       for (int r = 0; r < 2; r++) begin
         memory[r][0].hold_ready_percent = 100;
-        memory[r][0].hold_until = now + 3000;
+        memory[r][0].hold_until = now + fill_limit + full_hold;
+        filled[r] = -1;
       end
-      repeat (3000) @(negedge clk);
-      $display("two stall %0d: memories (0,0) and (1,0) hold %0d and %0d transactions", round,
-               memory[0][0].outstanding, memory[1][0].outstanding);
-      if (memory[0][0].outstanding < 64 || memory[1][0].outstanding < 64)
-        fail("two stall: a target table did not fill while its memory stalled");
-      else pass_check();
-      repeat (pick(200, 600)) @(negedge clk);
+      for (int r = 0; r < 2; r++) for (int t = 0; t < TermsUsed; t++) master[r][t].bursts_left = bursts;
+
+      // Wait for both tables
+      while (now - start < fill_limit && (filled[0] < 0 || filled[1] < 0)) begin
+        @(negedge clk);
+        for (int r = 0; r < 2; r++)
+        if (filled[r] < 0 && memory[r][0].outstanding >= int'(DefaultCfg.target_entries)) filled[r] = int'(now - start);
+      end
+      $display("two stall %0d: memory (0,0) took %0d transactions%s, memory (1,0) %0d%s", round,
+               memory[0][0].outstanding, (filled[0] < 0) ? "" : $sformatf(", full after %0d cycles", filled[0]),
+               memory[1][0].outstanding, (filled[1] < 0) ? "" : $sformatf(", full after %0d cycles", filled[1]));
+      if (filled[0] < 0 || filled[1] < 0) begin
+        fail($sformatf("two stall %0d: a target table did not fill in %0d cycles while its memory stalled", round,
+                       fill_limit));
+        break;
+      end
+      pass_check();
+
+      // Both full, then release
+      for (int r = 0; r < 2; r++) memory[r][0].hold_until = now + full_hold;
+      repeat (full_hold) @(negedge clk);
+      $display("two stall %0d: memories hold %0d and %0d transactions after %0d cycles full, %0d and %0d bursts left",
+               round, memory[0][0].outstanding, memory[1][0].outstanding, full_hold,
+               master[0][0].bursts_left + master[0][1].bursts_left, master[1][0].bursts_left + master[1][1].bursts_left);
+      wait_traffic();
     end
     wait_traffic();
   endtask

@@ -93,7 +93,6 @@ testing or reading the RTL, with its reason.
 - Accepted throughput misses its targets in the group: uniform random reaches 66.6% (minimal), 50.8% (UGAL-L) and 50.6% (progressive) against 75%, and group shift under UGAL-L 11.2% against 40%. This follows the wormhole build, whose allocator was tuned five ways, and the cut-through rebuild. UGAL-L and progressive accept less than minimal routing, so their decisions divert too much traffic, which has not been traced. The runs are listed in `dv/expected_fail.txt`.
 - group_level quiet fails: in router 3 the congestion estimator loads its broadcast copy and re-evaluation table in the first cycle of the 5,000-cycle idle window, while every clock gate stays closed. The terminal's sleep request rises last, and the estimate of every port, terminals included, follows the sleep levels of two cycles before, so its second stage loads one cycle after the window opens. Either the estimate should ignore terminal and loopback ports or the window should open two cycles after the last sleep request changes, which is a change to the specification and the UGAL reference model that has not been made. The run is listed in `dv/expected_fail.txt`.
 - group_level linkreset fails: 8 of 169 timeouts have no lost, cut or discarded packet to account for them, which has not been traced. The run is listed in `dv/expected_fail.txt`.
-- group_level twostall fails because in one of its three rounds a target table does not fill while its memory stalls, so the case of two routers with full target tables and responses queued behind requests (design review C3) is covered only by the allocator test. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
