@@ -281,6 +281,10 @@
     $display("%s, %0d packets between remote groups", line, route_traffic.fabric_packets());
   endfunction
 
+  // UGAL operating point of the throughput runs
+  localparam int UgalThreshold = 0;
+  localparam int SleepPenalty = 32;
+
   task automatic wait_route_traffic();
     while (!traffic_idle() || !route_traffic.idle()) @(posedge clk);
   endtask
@@ -288,13 +292,23 @@
   // Uniform random or group shift at a given offered load, accepted flits counted at the AXI ports. The remote
   // groups carry the same pattern among themselves and route all of it by the mode under test.
   task automatic run_throughput(bit shift, int mode, output real accepted, output real offered);
-    int load, warmup, window, log_every, write_percent;
+    int load, warmup, window, log_every, write_percent, threshold, penalty, idle_time;
     real lines, remote_lines;
     if (!$value$plusargs("load=%d", load)) load = 100;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 1500;
     if (!$value$plusargs("window=%d", window)) window = 3000;
     if (!$value$plusargs("write_percent=%d", write_percent)) write_percent = 50;
+    if (!$value$plusargs("ugal_threshold=%d", threshold)) threshold = UgalThreshold;
+    if (!$value$plusargs("sleep_penalty=%d", penalty)) penalty = SleepPenalty;
     set_mode(mode);
+
+    // Operating point, in the routers and the remote groups alike
+    write_all(12'h01C, threshold);
+    write_all(12'h020, penalty);
+    route_traffic.threshold = threshold;
+    if ($value$plusargs("idle_time=%d", idle_time)) write_all(12'h024, idle_time);
+    else idle_time = 0;
+    $display("UGAL_THRESHOLD %0d, SLEEP_PENALTY %0d, IDLE_TIME %0d", threshold, penalty, idle_time);
     route_traffic.adaptive = 1;
 
     // Flits bound for one terminal per cycle: a line costs 2 flits each way on average
