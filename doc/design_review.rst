@@ -205,7 +205,7 @@ afterwards.
        inputs and are never offered.
      - An input offers only heads whose output VC is ready, from registered ready bits of the credit
        managers, and the output still checks before it draws.
-     - alloc. group_level twostall aims at it and fails today, because its set-up does not fill the tables
+     - alloc, group_level twostall (both target tables full for 1,000 cycles in each of three rounds)
    * - C4
      - medium
      - A timed-out write W1 is still at the memory when a newer write W2 to the same line arrives under
