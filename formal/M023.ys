@@ -1,5 +1,5 @@
 # Initiator side of the original and of the mutant, each flattened into one module
-read_slang --best-effort-hierarchy --ignore-assertions --ignore-timing -U SYNTHESIS gold/rtl/common/cj_pkg.sv gold/rtl/common/cj_sram_sp.sv gold/rtl/common/cj_rf_1r1w.sv gold/rtl/common/cj_clock_gate.sv gold/rtl/common/cj_fifo.sv gold/rtl/common/cj_skid.sv gold/rtl/common/cj_rr_arb.sv gold/rtl/common/cj_age_arb.sv gold/rtl/router/cj_bellow_mem.sv gold/rtl/endpoint/cj_ep_ring.sv gold/rtl/endpoint/cj_ep_split.sv gold/rtl/endpoint/cj_ep_request.sv gold/rtl/endpoint/cj_ep_lines.sv gold/rtl/endpoint/cj_ep_check.sv gold/rtl/endpoint/cj_ep_track.sv gold/rtl/endpoint/cj_ep_reorder.sv gold/rtl/endpoint/cj_ep_initiator.sv gold/cj_test_cfg_pkg.sv --top cj_ep_initiator -G Cfg=cj_test_cfg_pkg::TrackCfg
+read_slang --best-effort-hierarchy --ignore-assertions --ignore-timing -U SYNTHESIS gold/rtl/common/cj_pkg.sv gold/rtl/common/cj_sram_sp.sv gold/rtl/common/cj_rf_1r1w.sv gold/rtl/common/cj_clock_gate.sv gold/rtl/common/cj_fifo.sv gold/rtl/common/cj_skid.sv gold/rtl/common/cj_rr_arb.sv gold/rtl/common/cj_age_arb.sv gold/rtl/router/cj_bellow_mem.sv gold/rtl/endpoint/cj_ep_ring.sv gold/rtl/endpoint/cj_ep_split.sv gold/rtl/endpoint/cj_ep_hold.sv gold/rtl/endpoint/cj_ep_request.sv gold/rtl/endpoint/cj_ep_lines.sv gold/rtl/endpoint/cj_ep_check.sv gold/rtl/endpoint/cj_ep_track.sv gold/rtl/endpoint/cj_ep_reorder.sv gold/rtl/endpoint/cj_ep_initiator.sv gold/cj_test_cfg_pkg.sv --top cj_ep_initiator -G Cfg=cj_test_cfg_pkg::TrackCfg
 hierarchy -top cj_ep_initiator
 
 # The RAM wrappers are cut out. Their pins must match in both copies and their read data is a
@@ -37,7 +37,7 @@ expose -dff cj_ep_initiator/w:* cj_ep_initiator/w:probe_* %d
 rename cj_ep_initiator gold
 design -stash gold
 
-read_slang --best-effort-hierarchy --ignore-assertions --ignore-timing -U SYNTHESIS gate/rtl/common/cj_pkg.sv gate/rtl/common/cj_sram_sp.sv gate/rtl/common/cj_rf_1r1w.sv gate/rtl/common/cj_clock_gate.sv gate/rtl/common/cj_fifo.sv gate/rtl/common/cj_skid.sv gate/rtl/common/cj_rr_arb.sv gate/rtl/common/cj_age_arb.sv gate/rtl/router/cj_bellow_mem.sv gate/rtl/endpoint/cj_ep_ring.sv gate/rtl/endpoint/cj_ep_split.sv gate/rtl/endpoint/cj_ep_request.sv gate/rtl/endpoint/cj_ep_lines.sv gate/rtl/endpoint/cj_ep_check.sv gate/rtl/endpoint/cj_ep_track.sv gate/rtl/endpoint/cj_ep_reorder.sv gate/rtl/endpoint/cj_ep_initiator.sv gate/cj_test_cfg_pkg.sv --top cj_ep_initiator -G Cfg=cj_test_cfg_pkg::TrackCfg
+read_slang --best-effort-hierarchy --ignore-assertions --ignore-timing -U SYNTHESIS gate/rtl/common/cj_pkg.sv gate/rtl/common/cj_sram_sp.sv gate/rtl/common/cj_rf_1r1w.sv gate/rtl/common/cj_clock_gate.sv gate/rtl/common/cj_fifo.sv gate/rtl/common/cj_skid.sv gate/rtl/common/cj_rr_arb.sv gate/rtl/common/cj_age_arb.sv gate/rtl/router/cj_bellow_mem.sv gate/rtl/endpoint/cj_ep_ring.sv gate/rtl/endpoint/cj_ep_split.sv gate/rtl/endpoint/cj_ep_hold.sv gate/rtl/endpoint/cj_ep_request.sv gate/rtl/endpoint/cj_ep_lines.sv gate/rtl/endpoint/cj_ep_check.sv gate/rtl/endpoint/cj_ep_track.sv gate/rtl/endpoint/cj_ep_reorder.sv gate/rtl/endpoint/cj_ep_initiator.sv gate/cj_test_cfg_pkg.sv --top cj_ep_initiator -G Cfg=cj_test_cfg_pkg::TrackCfg
 hierarchy -top cj_ep_initiator
 blackbox cj_sram_sp* cj_rf_1r1w*
 proc

@@ -18,7 +18,9 @@ package cj_formal_cfg_pkg;
       track_entries: 512,
       reorder_lines: 512,
       target_entries: 64,
-      filter_buckets: 64,
+      set_aside_depth: 8,
+      signature_width: 16,
+      held_writes: 4,
       macro_bits: 4096
   };
 
@@ -38,7 +40,9 @@ package cj_formal_cfg_pkg;
       track_entries: 512,
       reorder_lines: 512,
       target_entries: 64,
-      filter_buckets: 64,
+      set_aside_depth: 8,
+      signature_width: 16,
+      held_writes: 4,
       macro_bits: 4096
   };
 

@@ -3,7 +3,9 @@ module track_tags (
     input logic                clk,
     input logic                alloc_valid,
     input cj_pkg::ep_line_t    alloc_line,
-    input logic          [2:0] alloc_hash,
+    input logic                alloc_held,
+    input logic                release_valid,
+    input logic          [3:0] release_index,
     input cj_pkg::flit_t       rx_flit,
     input logic          [1:0] free_valid,
     input logic          [1:0][3:0] free_index,
@@ -58,11 +60,13 @@ module track_tags (
       .alloc_valid_i     (alloc_valid),
       .alloc_ready_o     (alloc_ready),
       .alloc_line_i      (alloc_line),
-      .alloc_hash_i      (alloc_hash),
+      .alloc_held_i      (alloc_held),
       .alloc_index_o     (alloc_index),
       .alloc_generation_o(alloc_generation),
-      .release_valid_o   (),
-      .release_hash_o    (),
+      .release_valid_i   (release_valid),
+      .release_index_i   (release_index),
+      .complete_valid_o  (),
+      .complete_index_o  (),
       .rx_flit_i         (rx_flit),
       .next_write_valid_o(),
       .next_write_index_o(),
@@ -158,6 +162,12 @@ module track_tags (
         end
       end
       if (free_valid[0] && free_valid[1]) assume (free_index[0] != free_index[1]);
+      // The request side holds only counted writes and releases a held entry alone in its cycle
+      if (alloc_valid && alloc_held) assume (alloc_line.write && !alloc_line.decerr);
+      if (release_valid) begin
+        assume (!alloc_valid);
+        assume (u_track.held_q[release_index] && u_track.state_q[release_index] == 2'd1);
+      end
     end
   end
 

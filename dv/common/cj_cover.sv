@@ -490,13 +490,22 @@ endmodule
 module cj_cover_request (
     input wire logic clk_i,
     input wire logic rst_ni,
-    input wire logic held
+    input wire logic held,
+    input wire logic aside_full,
+    input wire logic passed,
+    input wire logic released
 );
 
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); track_same_line_write_hold :
   cover property (held);
+  track_set_aside_full :
+  cover property (aside_full);
+  track_line_passes_held_write :
+  cover property (passed);
+  track_release_meets_line :
+  cover property (released);
 
 endmodule
 
@@ -876,9 +885,12 @@ bind cj_ep_check cj_cover_check u_cover (
 );
 
 bind cj_ep_request cj_cover_request u_cover (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .held  (line_valid && hold)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .held      (fire && decide_conflict_q),
+    .aside_full(decide_valid_q && decide_conflict_q && aside_full),
+    .passed    (fire && !decide_conflict_q && !hold_empty),
+    .released  (release_valid_o && decide_valid_q)
 );
 
 bind cj_ep_target cj_cover_target u_cover (

@@ -19,7 +19,9 @@ package cj_test_cfg_pkg;
         track_entries: 512,
         reorder_lines: 512,
         target_entries: 64,
-        filter_buckets: 64,
+        set_aside_depth: 8,
+        signature_width: 16,
+        held_writes: 4,
         macro_bits: 4096
     };
   endfunction
@@ -33,7 +35,8 @@ package cj_test_cfg_pkg;
     cfg = DefaultCfg;
     cfg.track_entries = 16;
     cfg.reorder_lines = 16;
-    cfg.filter_buckets = 8;
+    cfg.set_aside_depth = 4;
+    cfg.signature_width = 4;
     return cfg;
   endfunction
 

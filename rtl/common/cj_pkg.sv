@@ -50,7 +50,9 @@ package cj_pkg;
     int unsigned track_entries;
     int unsigned reorder_lines;
     int unsigned target_entries;
-    int unsigned filter_buckets;
+    int unsigned set_aside_depth;
+    int unsigned signature_width;
+    int unsigned held_writes;
     int unsigned macro_bits;
   } cfg_t;
 
@@ -69,7 +71,9 @@ package cj_pkg;
       track_entries: 512,
       reorder_lines: 512,
       target_entries: 64,
-      filter_buckets: 64,
+      set_aside_depth: 8,
+      signature_width: 16,
+      held_writes: 4,
       macro_bits: 4096
   };
 

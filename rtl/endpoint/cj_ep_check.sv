@@ -18,6 +18,8 @@ module cj_ep_check #(
     input  logic                [         IndexWidth-1:0] alloc_index_i,
     input  logic                                          alloc_write_i,
     input  logic                [cj_pkg::TagGenWidth-1:0] alloc_generation_i,
+    input  logic                                          release_valid_i,
+    input  logic                [         IndexWidth-1:0] release_index_i,
     // entry state
     input  logic                [            Entries-1:0] waiting_i,
     input  logic                                          empty_i,
@@ -193,14 +195,21 @@ module cj_ep_check #(
   logic   sweep_due;
   logic   sweep_blocked;
   epoch_t timeout_epochs;
+  logic   epoch_write;
+  index_t epoch_index;
+
+  // A released write starts its timeout at the release. The request side allocates nothing in
+  // that cycle, so the write port is free.
+  assign epoch_write = alloc_valid_i || release_valid_i;
+  assign epoch_index = release_valid_i ? release_index_i : alloc_index_i;
 
   cj_rf_1r1w #(
       .Depth(Entries),
       .Width(EpochWidth)
   ) u_epoch (
       .clk_i  (clk_i),
-      .we_i   (alloc_valid_i),
-      .waddr_i(alloc_index_i),
+      .we_i   (epoch_write),
+      .waddr_i(epoch_index),
       .wdata_i(epoch_q),
       .re_i   (sweep_read),
       .raddr_i(sweep_ptr_q),
@@ -229,8 +238,8 @@ module cj_ep_check #(
     end else if (empty_i) begin
       s1_valid_q <= 1'b0;
     end else if (sweep_read) begin
-      // An allocation overwrites the epoch in the cycle we read it, so skip that visit
-      s1_valid_q  <= !(alloc_valid_i && alloc_index_i == sweep_ptr_q);
+      // An allocation or release overwrites the epoch in the cycle we read it, so skip that visit
+      s1_valid_q  <= !(epoch_write && epoch_index == sweep_ptr_q);
       s1_index_q  <= sweep_ptr_q;
       sweep_ptr_q <= (sweep_ptr_q == LastIndex) ? '0 : sweep_ptr_q + 1'b1;
       if (sweep_ptr_q == LastIndex) begin
@@ -251,6 +260,8 @@ module cj_ep_check #(
   assert property (head_check |=> r1_valid_q && r1_flit_q.head);
   a_epoch_read_in_use :
   assert property (sweep_read |-> !empty_i);
+  a_epoch_one_writer :
+  assert property (!(alloc_valid_i && release_valid_i));
 `endif
 
 endmodule

@@ -27,18 +27,19 @@ module cj_ep_initiator #(
   import cj_pkg::*;
 
   localparam int unsigned IndexWidth = $clog2(Cfg.track_entries);
-  localparam int unsigned HashWidth = $clog2(Cfg.filter_buckets);
 
   typedef logic [IndexWidth-1:0] index_t;
 
   logic                       alloc_valid;
   logic                       alloc_ready;
   ep_line_t                   alloc_line;
-  logic     [  HashWidth-1:0] alloc_hash;
+  logic                       alloc_held;
   index_t                     alloc_index;
   logic     [TagGenWidth-1:0] alloc_generation;
   logic                       release_valid;
-  logic     [  HashWidth-1:0] release_hash;
+  index_t                     release_index;
+  logic                       complete_valid;
+  index_t                     complete_index;
   logic                       request_idle;
   logic                       request_clk;
   logic                       track_clk;
@@ -59,11 +60,13 @@ module cj_ep_initiator #(
       .alloc_valid_o     (alloc_valid),
       .alloc_ready_i     (alloc_ready),
       .alloc_line_o      (alloc_line),
-      .alloc_hash_o      (alloc_hash),
+      .alloc_held_o      (alloc_held),
       .alloc_index_i     (alloc_index),
       .alloc_generation_i(alloc_generation),
-      .release_valid_i   (release_valid),
-      .release_hash_i    (release_hash),
+      .release_valid_o   (release_valid),
+      .release_index_o   (release_index),
+      .complete_valid_i  (complete_valid),
+      .complete_index_i  (complete_index),
       .req_flit_o        (req_flit_o),
       .req_ready_i       (req_ready_i),
       .event_request_o   (event_request_o),
@@ -105,11 +108,13 @@ module cj_ep_initiator #(
       .alloc_valid_i     (alloc_valid),
       .alloc_ready_o     (alloc_ready),
       .alloc_line_i      (alloc_line),
-      .alloc_hash_i      (alloc_hash),
+      .alloc_held_i      (alloc_held),
       .alloc_index_o     (alloc_index),
       .alloc_generation_o(alloc_generation),
-      .release_valid_o   (release_valid),
-      .release_hash_o    (release_hash),
+      .release_valid_i   (release_valid),
+      .release_index_i   (release_index),
+      .complete_valid_o  (complete_valid),
+      .complete_index_o  (complete_index),
       .rx_flit_i         (rx_flit),
       .next_write_valid_o(next_write_valid),
       .next_write_index_o(next_write_index),
@@ -186,8 +191,9 @@ module cj_ep_initiator #(
   logic reorder_enable;
 
   assign request_enable = !rst_ni || !started_i || !request_idle || axi_req_i.aw_valid
-      || axi_req_i.ar_valid || release_valid;
-  assign track_enable = !rst_ni || !started_i || track_active || alloc_valid || rx_flit.valid
+      || axi_req_i.ar_valid || complete_valid;
+  assign track_enable = !rst_ni || !started_i || track_active || alloc_valid || release_valid
+      || rx_flit.valid
       || ready_pop != '0 || line_read != '0 || free_valid != '0;
   assign reorder_enable = !rst_ni || !started_i || reorder_active || resp_flit_i.valid
       || write_valid || ready_valid != '0 || (axi_resp_o.r_valid && axi_req_i.r_ready)

@@ -1,13 +1,13 @@
 // Endpoint request side.
-// Line requests from the burst splitter pass a counting filter, take a tracking-table entry and
-// become request packets on the flit stream to the network interface. The filter counts writes
-// in flight per hash of (ID, line) and holds a write while its bucket is non-zero. A line whose
+// Line requests from the burst splitter wait one cycle in a decide register, take a tracking-table
+// entry in issue order and become request packets on the flit stream to the network interface. A
+// write that may meet an older write of its ID to its line is checked on its way into the decide
+// register and is set aside after taking its entry, so the lines behind it keep going. A line whose
 // node ID failed decode still takes an entry, which completes at once with DECERR and sends nothing.
 module cj_ep_request #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter type axi_req_t = cj_pkg::axi_req_t,
-    localparam int unsigned IndexWidth = $clog2(Cfg.track_entries),
-    localparam int unsigned HashWidth = $clog2(Cfg.filter_buckets)
+    localparam int unsigned IndexWidth = $clog2(Cfg.track_entries)
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -21,12 +21,14 @@ module cj_ep_request #(
     output logic                                          alloc_valid_o,
     input  logic                                          alloc_ready_i,
     output cj_pkg::ep_line_t                              alloc_line_o,
-    output logic                [          HashWidth-1:0] alloc_hash_o,
+    output logic                                          alloc_held_o,
     input  logic                [         IndexWidth-1:0] alloc_index_i,
     input  logic                [cj_pkg::TagGenWidth-1:0] alloc_generation_i,
-    // filter release when a counted write completes
-    input  logic                                          release_valid_i,
-    input  logic                [          HashWidth-1:0] release_hash_i,
+    // set-aside write released, and counted write completed
+    output logic                                          release_valid_o,
+    output logic                [         IndexWidth-1:0] release_index_o,
+    input  logic                                          complete_valid_i,
+    input  logic                [         IndexWidth-1:0] complete_index_i,
     // request flits
     output cj_pkg::flit_t                                 req_flit_o,
     input  logic                                          req_ready_i,
@@ -43,7 +45,21 @@ module cj_ep_request #(
     logic                      upper_only;
   } packet_t;
 
-  typedef logic [CountWidth-1:0] count_t;
+  localparam int unsigned FoldWidth = Cfg.signature_width;
+  localparam int unsigned SignatureWidth = AxiIdWidth + FoldWidth;
+
+  typedef logic [SignatureWidth-1:0] signature_t;
+
+  // The ID is kept whole, so only writes of one ID can meet by a fold collision
+  function automatic signature_t signature_of(logic [AxiIdWidth-1:0] id,
+                                              logic [LineAddrWidth-1:0] line);
+    logic [FoldWidth-1:0] fold;
+    fold = '0;
+    for (int i = 0; i < LineAddrWidth; i++) begin
+      fold[i%FoldWidth] ^= line[i];
+    end
+    return {id, fold};
+  endfunction
 
   logic                          line_valid;
   logic                          line_ready;
@@ -69,72 +85,121 @@ module cj_ep_request #(
       .idle_o      (split_idle)
   );
 
-  // Counting filter
-  count_t [Cfg.filter_buckets-1:0] filter_q;
-  logic   [         HashWidth-1:0] hash;
-  logic                            counted;
-  logic                            hold;
+  // Decide register
+  // The hazard check of a line is made as it enters, and compared with the line ahead of it, which
+  // takes its entry in that cycle. Set-aside writes only leave the FIFO, so a line found clear stays
+  // clear while it waits here.
+  logic                            decide_valid_q;
+  ep_line_t                        decide_line_q;
+  logic       [2*AxiDataWidth-1:0] decide_data_q;
+  signature_t                      decide_signature_q;
+  logic                            decide_conflict_q;
+  signature_t                      line_signature;
+  logic                            line_counted;
+  logic                            decide_counted;
+  logic                            check_match;
+  logic                            conflict;
+  logic                            load;
+  logic                            fire;
 
-  assign hash = HashWidth'(line.id) ^ HashWidth'(line.line)
-      ^ HashWidth'(line.line >> HashWidth) ^ HashWidth'(line.line >> (2 * HashWidth));
-  assign counted = line.write && !line.decerr;
-  assign hold = counted && filter_q[hash] != '0;
+  assign line_signature = signature_of(line.id, line.line);
+  assign line_counted = line.write && !line.decerr;
+  assign decide_counted = decide_line_q.write && !decide_line_q.decerr;
+  assign conflict = line_counted && (check_match
+      || (decide_valid_q && decide_counted && decide_signature_q == line_signature));
+  assign load = line_valid && (!decide_valid_q || fire);
+  assign line_ready = load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_valid_q    <= 1'b0;
+      decide_conflict_q <= 1'b0;
+    end else if (load) begin
+      decide_valid_q    <= 1'b1;
+      decide_conflict_q <= conflict;
+    end else if (fire) begin
+      decide_valid_q    <= 1'b0;
+      decide_conflict_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      decide_line_q      <= line;
+      decide_data_q      <= line_data;
+      decide_signature_q <= line_signature;
+    end
+  end
 
   // Allocation
+  // A release takes the packet queue and the tracking table's epoch port, so no line takes an
+  // entry in that cycle.
   logic    packet_ready;
   logic    packet_valid;
   packet_t packet_in;
   packet_t packet;
+  packet_t release_packet;
   logic    packet_pop;
-  logic    fire;
+  logic    aside_full;
+  logic    hold_empty;
+  logic    direct;
 
-  assign alloc_valid_o = line_valid && !hold && (line.decerr || packet_ready);
-  assign alloc_line_o  = line;
-  assign alloc_hash_o  = hash;
-  assign fire          = alloc_valid_o && alloc_ready_i;
-  assign line_ready    = fire;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      filter_q <= '0;
-    end else begin
-      for (int b = 0; b < Cfg.filter_buckets; b++) begin
-        if (fire && counted && HashWidth'(b) == hash) begin
-          if (!(release_valid_i && release_hash_i == hash)) begin
-            filter_q[b] <= filter_q[b] + 1'b1;
-          end
-        end else if (release_valid_i && HashWidth'(b) == release_hash_i) begin
-          filter_q[b] <= filter_q[b] - 1'b1;
-        end
-      end
-    end
-  end
+  assign alloc_valid_o = decide_valid_q && !release_valid_o
+      && (decide_line_q.decerr || (decide_conflict_q ? !aside_full : packet_ready));
+  assign alloc_line_o = decide_line_q;
+  assign alloc_held_o = decide_conflict_q;
+  assign fire = alloc_valid_o && alloc_ready_i;
+  assign direct = fire && decide_counted && !decide_conflict_q;
 
   // Head build
   logic lower_used;
   logic upper_used;
 
-  assign lower_used = |line.mask[MaskWidth/2-1:0];
-  assign upper_used = |line.mask[MaskWidth-1:MaskWidth/2];
+  assign lower_used = |decide_line_q.mask[MaskWidth/2-1:0];
+  assign upper_used = |decide_line_q.mask[MaskWidth-1:MaskWidth/2];
 
   always_comb begin
     packet_in = '0;
-    packet_in.head.dst = node_id_t'(line.line[LineAddrWidth-1-:NodeWidth]);
+    packet_in.head.dst = node_id_t'(decide_line_q.line[LineAddrWidth-1-:NodeWidth]);
     packet_in.head.src = '{group: cfg_i.group_id, router: cfg_i.router_id, term: terminal_i};
-    packet_in.head.kind = line.write ? KindWriteReq : KindReadReq;
-    packet_in.head.length = !line.write ? 2'd1 : (lower_used && upper_used) ? 2'd3 : 2'd2;
+    packet_in.head.kind = decide_line_q.write ? KindWriteReq : KindReadReq;
+    packet_in.head.length = !decide_line_q.write ? 2'd1 : (lower_used && upper_used) ? 2'd3 : 2'd2;
     packet_in.head.tag.incarnation = cfg_i.incarnation;
     packet_in.head.tag.generation = alloc_generation_i;
     packet_in.head.tag.index = TagIndexWidth'(alloc_index_i);
-    packet_in.head.line = line.line;
-    packet_in.head.mask = line.mask;
-    packet_in.head.prot = line.prot;
-    packet_in.head.cache = line.cache;
-    packet_in.head.qos = line.qos;
+    packet_in.head.line = decide_line_q.line;
+    packet_in.head.mask = decide_line_q.mask;
+    packet_in.head.prot = decide_line_q.prot;
+    packet_in.head.cache = decide_line_q.cache;
+    packet_in.head.qos = decide_line_q.qos;
     packet_in.head.resp = RespOkay;
-    packet_in.data = line_data;
+    packet_in.data = decide_data_q;
     packet_in.upper_only = upper_used && !lower_used;
   end
+
+  // Set-aside writes
+  cj_ep_hold #(
+      .Cfg     (Cfg),
+      .packet_t(packet_t)
+  ) u_hold (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .check_signature_i(line_signature),
+      .check_match_o    (check_match),
+      .sent_valid_i     (direct),
+      .aside_valid_i    (fire && decide_conflict_q),
+      .alloc_index_i    (alloc_index_i),
+      .alloc_signature_i(decide_signature_q),
+      .alloc_packet_i   (packet_in),
+      .aside_full_o     (aside_full),
+      .release_ready_i  (packet_ready),
+      .release_valid_o  (release_valid_o),
+      .release_index_o  (release_index_o),
+      .release_packet_o (release_packet),
+      .complete_valid_i (complete_valid_i),
+      .complete_index_i (complete_index_i),
+      .empty_o          (hold_empty)
+  );
 
   cj_fifo #(
       .T    (packet_t),
@@ -142,9 +207,9 @@ module cj_ep_request #(
   ) u_packets (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(fire && !line.decerr),
+      .push_valid_i(release_valid_o || (fire && !decide_line_q.decerr && !decide_conflict_q)),
       .push_ready_o(packet_ready),
-      .push_data_i (packet_in),
+      .push_data_i (release_valid_o ? release_packet : packet_in),
       .pop_valid_o (packet_valid),
       .pop_ready_i (packet_pop),
       .pop_data_o  (packet),
@@ -183,15 +248,17 @@ module cj_ep_request #(
   end
 
   assign event_request_o = packet_valid && req_ready_i && flit_index_q == 2'd0;
-  assign idle_o = split_idle && !packet_valid && !line_valid;
+  assign idle_o = split_idle && !packet_valid && !line_valid && !decide_valid_q && hold_empty;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); a_flit_held :
   assert property (req_flit_o.valid && !req_ready_i |=> req_flit_o.valid && $stable(req_flit_o));
-  a_release_counted :
-  assert property (release_valid_i |-> filter_q[release_hash_i] != '0);
+  a_release_alone :
+  assert property (release_valid_o |-> !alloc_valid_o);
+  a_held_counted :
+  assert property (decide_valid_q && decide_conflict_q |-> decide_counted);
 `endif
 
 endmodule

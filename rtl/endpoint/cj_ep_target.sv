@@ -2,8 +2,9 @@
 // the cluster memory port, with the target-table index as the AXI ID, so the memory may answer
 // in any order and may interleave read data of different IDs. The first beat of each read is
 // parked in a register file by ID until its last beat arrives. A head waits in one decide
-// register until it can take a table entry, and a write also waits there while an older write to
-// a line with the same hash is outstanding. Answers become response packets to the request's
+// register until it can take a table entry. A write to a line that an older write still holds,
+// on the memory port or held here, takes its entry and moves into the held store (cj_ep_held), and
+// the held head issues once its line is free. Answers become response packets to the request's
 // source with the request's tag.
 //
 // Network side, as assumed from the network interface:
@@ -41,16 +42,14 @@ module cj_ep_target #(
 
   localparam int unsigned Entries = Cfg.target_entries;
   localparam int unsigned EntryWidth = $clog2(Entries);
-  localparam int unsigned Buckets = Cfg.filter_buckets;
-  localparam int unsigned HashWidth = $clog2(Buckets);
-  localparam int unsigned FilterWidth = $clog2(Entries + 1);
   localparam int unsigned HalfBytes = LineBytes / 2;
   localparam logic [2:0] BeatSize = 3'd5;
 
   typedef enum logic [1:0] {
     PhaseDecide,
     PhaseData,
-    PhaseDrop
+    PhaseDrop,
+    PhaseHold
   } phase_e;
 
   typedef struct packed {
@@ -59,128 +58,149 @@ module cj_ep_target #(
     logic [LineAddrWidth-1:0] line;
     logic [3:0]               qos;
     logic                     write;
-    logic [HashWidth-1:0]     hash;
   } entry_t;
-
-  function automatic logic [HashWidth-1:0] line_hash(logic [LineAddrWidth-1:0] line);
-    logic [HashWidth-1:0] folded;
-    folded = '0;
-    for (int i = 0; i < LineAddrWidth; i++) begin
-      folded[i%HashWidth] ^= line[i];
-    end
-    return folded;
-  endfunction
 
   function automatic resp_e worse(resp_e a, resp_e b);
     return (a > b) ? a : b;
   endfunction
 
-  head_t                     in_head;
-  logic                      in_fire;
+  head_t                    in_head;
+  logic                     in_fire;
 
   // Decide register
-  logic                      hold_valid_q;
-  phase_e                    phase_q;
+  logic                     hold_valid_q;
+  phase_e                   phase_q;
   /* verilator lint_off UNUSEDSIGNAL */  // routing fields of the head are not needed past the network
-  head_t                     hold_q;
+  head_t                    hold_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [  HashWidth-1:0] hold_hash_q;
-  logic    [            1:0] data_left_q;
-  logic                      beat_index_q;
-  logic                      single_half_q;
-  logic                      hold_write;
-  logic                      expired;
-  logic                      line_busy;
-  logic                      entry_free;
-  logic                      issue_read;
-  logic                      issue_write;
-  logic                      issue;
-  logic                      drop_now;
-  logic                      waiting;
-  logic                      hold_done;
-  logic                      take_head;
-  logic                      take_data;
+  logic    [           1:0] data_left_q;
+  logic                     beat_index_q;
+  logic                     single_half_q;
+  logic                     hold_write;
+  logic                     expired;
+  logic                     line_busy;
+  logic                     entry_free;
+  logic                     issue_read;
+  logic                     issue_write;
+  logic                     issue;
+  logic                     hold_now;
+  logic                     drop_now;
+  logic                     waiting;
+  logic                     hold_done;
+  logic                     take_head;
+  logic                     take_data;
 
   // Target table
-  logic    [    Entries-1:0] free_q;
-  logic    [ EntryWidth-1:0] alloc_index;
-  entry_t                    table_q       [Entries];
+  logic    [   Entries-1:0] free_q;
+  logic    [EntryWidth-1:0] alloc_index;
+  entry_t                   table_q        [Entries];
 
-  // Same-line write filter
-  logic    [FilterWidth-1:0] filter_q      [Buckets];
-  logic    [    Buckets-1:0] filter_busy;
+  // Same-line writes
+  logic    [   Entries-1:0] held_entry_q;
+  logic    [   Entries-1:0] line_hit;
+  logic    [   Entries-1:0] held_line_hit;
+  logic                     held_valid;
+  logic    [EntryWidth-1:0] held_entry;
+  head_t                    held_head;
+  logic                     held_expired;
+  logic                     held_full;
+  logic                     held_line_busy;
+  logic                     held_issue;
+  logic                     held_drop;
+  logic                     held_w_valid;
+  axi_w_t                   held_w;
+  logic                     held_empty;
 
   // AXI request registers
-  logic                      ar_valid_q;
-  axi_ar_t                   ar_q;
-  logic                      aw_valid_q;
-  axi_aw_t                   aw_q;
-  logic                      w_valid_q;
-  axi_w_t                    w_q;
-  logic                      ar_free;
-  logic                      aw_free;
-  logic                      w_free;
+  logic                     ar_valid_q;
+  axi_ar_t                  ar_q;
+  logic                     aw_valid_q;
+  axi_aw_t                  aw_q;
+  logic                     w_valid_q;
+  axi_w_t                   w_q;
+  logic                     ar_free;
+  logic                     aw_free;
+  logic                     w_free;
 
   // Answer capture
-  logic                      b_valid_q;
-  logic    [ EntryWidth-1:0] b_index_q;
-  resp_e                     b_resp_q;
-  resp_e                     first_resp_q  [Entries];
-  logic    [  FlitWidth-1:0] first_data;
-  logic                      r_full_q;
-  logic    [ EntryWidth-1:0] r_index_q;
-  resp_e                     r_resp_q;
-  logic    [  FlitWidth-1:0] r_last_data_q;
-  logic                      r_fire;
-  logic                      r_first;
-  logic                      r_last;
-  logic                      b_fire;
+  logic                     b_valid_q;
+  logic    [EntryWidth-1:0] b_index_q;
+  resp_e                    b_resp_q;
+  resp_e                    first_resp_q   [Entries];
+  logic    [ FlitWidth-1:0] first_data;
+  logic                     r_full_q;
+  logic    [EntryWidth-1:0] r_index_q;
+  resp_e                    r_resp_q;
+  logic    [ FlitWidth-1:0] r_last_data_q;
+  logic                     r_fire;
+  logic                     r_first;
+  logic                     r_last;
+  logic                     b_fire;
 
   // Response emitter
-  logic    [            1:0] emit_count_q;
-  logic    [            1:0] emit_ptr_q;
-  logic    [  FlitWidth-1:0] emit_data_q   [      3];
-  logic                      emit_take;
-  logic                      emit_free;
-  logic                      pick_read_q;
-  logic                      load_read;
-  logic                      load_write;
-  logic                      load;
-  logic    [ EntryWidth-1:0] done_index;
+  logic    [           1:0] emit_count_q;
+  logic    [           1:0] emit_ptr_q;
+  logic    [ FlitWidth-1:0] emit_data_q    [      3];
+  logic                     emit_take;
+  logic                     emit_free;
+  logic                     pick_read_q;
+  logic                     load_read;
+  logic                     load_write;
+  logic                     load;
+  logic    [EntryWidth-1:0] done_index;
   /* verilator lint_off UNUSEDSIGNAL */  // the direction bit is read by assertions only
-  entry_t                    done_entry;
+  entry_t                   done_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  head_t                     rsp_head;
+  head_t                    rsp_head;
 
   assign in_head = head_t'(req_flit_i.data);
 
   // Decide stage
   assign hold_write = hold_q.kind == KindWriteReq;
   assign expired = hold_q.age >= cfg_i.lifetime;
-  assign line_busy = hold_write && filter_busy[hold_hash_q];
+  // Exact line compares against every write entry, one for the decide head (outstanding and held
+  // writes) and one for the held head (outstanding writes only)
+  for (genvar i = 0; i < Entries; i++) begin : g_line_hit
+    assign line_hit[i] = !free_q[i] && table_q[i].write && table_q[i].line == hold_q.line;
+    assign held_line_hit[i] = !free_q[i] && table_q[i].write && !held_entry_q[i]
+        && table_q[i].line == held_head.line;
+  end
+
+  assign line_busy = hold_write && |line_hit;
+  assign held_line_busy = |held_line_hit;
   assign entry_free = |free_q;
   assign ar_free = !ar_valid_q || mst_resp_i.ar_ready;
   assign aw_free = !aw_valid_q || mst_resp_i.aw_ready;
   assign w_free = !w_valid_q || mst_resp_i.w_ready;
 
+  // The held head goes first on AW. W beats follow AW order, so a write issues only while no
+  // other write is playing out its W beats.
+  assign held_issue = held_valid && !held_expired && !held_line_busy && aw_free
+      && !held_w_valid && !(hold_valid_q && phase_q == PhaseData);
+  assign held_drop = held_valid && held_expired && !drop_now;
+
   always_comb begin
     drop_now    = 1'b0;
     issue_read  = 1'b0;
     issue_write = 1'b0;
+    hold_now    = 1'b0;
     if (hold_valid_q && phase_q == PhaseDecide) begin
       if (expired) begin
         drop_now = 1'b1;
-      end else if (!line_busy && entry_free) begin
-        issue_read  = !hold_write && ar_free;
-        issue_write = hold_write && aw_free;
+      end else if (entry_free && !hold_write) begin
+        issue_read = ar_free;
+      end else if (entry_free && line_busy) begin
+        hold_now = !held_full;
+      end else if (entry_free) begin
+        issue_write = aw_free && !held_issue && !held_w_valid;
       end
     end
   end
 
-  assign issue = issue_read || issue_write;
+  assign issue = issue_read || issue_write || hold_now;
   assign waiting = hold_valid_q && phase_q == PhaseDecide && !issue && !drop_now;
   assign take_data = hold_valid_q && req_flit_i.valid && !req_flit_i.head &&
-      ((phase_q == PhaseData && w_free) || phase_q == PhaseDrop);
+      ((phase_q == PhaseData && w_free) || phase_q == PhaseDrop || phase_q == PhaseHold);
   assign hold_done = (phase_q == PhaseDecide && (issue_read || (drop_now && !hold_write)))
       || (take_data && data_left_q == 2'd1);
 
@@ -205,11 +225,13 @@ module cj_ep_target #(
         phase_q      <= PhaseDecide;
       end else if (issue_write) begin
         phase_q <= PhaseData;
+      end else if (hold_now) begin
+        phase_q <= PhaseHold;
       end else if (drop_now) begin
         phase_q <= PhaseDrop;
       end
 
-      if (issue_write || drop_now) begin
+      if (issue_write || hold_now || drop_now) begin
         data_left_q  <= hold_q.length - 2'd1;
         beat_index_q <= 1'b0;
       end else if (take_data) begin
@@ -223,14 +245,53 @@ module cj_ep_target #(
   always_ff @(posedge clk_i) begin
     if (in_fire) begin
       hold_q        <= in_head;
-      hold_hash_q   <= line_hash(in_head.line);
       single_half_q <= in_head.length == 2'd2;
     end else if (waiting && hold_q.age != '1) begin
       hold_q.age <= hold_q.age + 1'b1;
     end
   end
 
-  assign drop_o = drop_now;
+  assign drop_o = drop_now || held_drop;
+
+  // Held writes
+  cj_ep_held #(
+      .Cfg(Cfg)
+  ) u_held (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lifetime_i    (cfg_i.lifetime),
+      .push_valid_i  (hold_now),
+      .push_entry_i  (alloc_index),
+      .push_head_i   (hold_q),
+      .data_valid_i  (take_data && phase_q == PhaseHold),
+      .data_beat_i   (beat_index_q),
+      .data_last_i   (data_left_q == 2'd1),
+      .data_i        (req_flit_i.data),
+      .full_o        (held_full),
+      .head_valid_o  (held_valid),
+      .head_entry_o  (held_entry),
+      .head_o        (held_head),
+      .head_expired_o(held_expired),
+      .issue_i       (held_issue),
+      .drop_i        (held_drop),
+      .w_valid_o     (held_w_valid),
+      .w_o           (held_w),
+      .w_ready_i     (w_free),
+      .empty_o       (held_empty)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_entry_q <= '0;
+    end else begin
+      if (hold_now) begin
+        held_entry_q[alloc_index] <= 1'b1;
+      end
+      if (held_issue || held_drop) begin
+        held_entry_q[held_entry] <= 1'b0;
+      end
+    end
+  end
 
   // Table allocation
   always_comb begin
@@ -249,7 +310,8 @@ module cj_ep_target #(
       for (int i = 0; i < Entries; i++) begin
         if (issue && alloc_index == EntryWidth'(i)) begin
           free_q[i] <= 1'b0;
-        end else if (load && done_index == EntryWidth'(i)) begin
+        end else if ((load && done_index == EntryWidth'(i))
+            || (held_drop && held_entry == EntryWidth'(i))) begin
           free_q[i] <= 1'b1;
         end
       end
@@ -263,34 +325,8 @@ module cj_ep_target #(
           tag: hold_q.tag,
           line: hold_q.line,
           qos: hold_q.qos,
-          write: hold_write,
-          hash: hold_hash_q
+          write: hold_write
       };
-    end
-  end
-
-  // Same-line write filter
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < Buckets; i++) begin
-        filter_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < Buckets; i++) begin
-        if (issue_write && hold_hash_q == HashWidth'(i)
-            && !(load_write && done_entry.hash == HashWidth'(i))) begin
-          filter_q[i] <= filter_q[i] + 1'b1;
-        end else if (load_write && done_entry.hash == HashWidth'(i)
-            && !(issue_write && hold_hash_q == HashWidth'(i))) begin
-          filter_q[i] <= filter_q[i] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < Buckets; i++) begin
-      filter_busy[i] = filter_q[i] != '0;
     end
   end
 
@@ -327,7 +363,7 @@ module cj_ep_target #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-    end else if (issue_write) begin
+    end else if (issue_write || held_issue) begin
       aw_valid_q <= 1'b1;
     end else if (mst_resp_i.aw_ready) begin
       aw_valid_q <= 1'b0;
@@ -336,22 +372,32 @@ module cj_ep_target #(
 
   // A write with one data flit carries the half of the line that has mask bits set, and the lower
   // half when the mask is empty
-  logic upper_only;
+  logic  upper_only;
+  logic  aw_single_half;
+  logic  aw_upper_only;
+  /* verilator lint_off UNUSEDSIGNAL */  // AW takes the line, size and attributes of a head
+  head_t aw_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign upper_only = single_half_q && hold_q.mask[HalfBytes-1:0] == '0
       && hold_q.mask[LineBytes-1:HalfBytes] != '0;
+  assign aw_head = held_issue ? held_head : hold_q;
+  assign aw_single_half = aw_head.length == 2'd2;
+  assign aw_upper_only = aw_single_half && aw_head.mask[HalfBytes-1:0] == '0
+      && aw_head.mask[LineBytes-1:HalfBytes] != '0;
 
   always_ff @(posedge clk_i) begin
-    if (issue_write) begin
+    if (issue_write || held_issue) begin
       aw_q <= '{
-          id: AxiIdWidth'(alloc_index),
-          addr: {hold_q.line, upper_only, 5'd0},
-          len: single_half_q ? 8'd0 : 8'd1,
+          id: AxiIdWidth'(held_issue ? held_entry : alloc_index),
+          addr: {aw_head.line, aw_upper_only, 5'd0},
+          len: aw_single_half ? 8'd0 : 8'd1,
           size: BeatSize,
           burst: BurstIncr,
           lock: 1'b0,
-          cache: hold_q.cache,
-          prot: hold_q.prot,
-          qos: hold_q.qos,
+          cache: aw_head.cache,
+          prot: aw_head.prot,
+          qos: aw_head.qos,
           region: '0,
           user: '0
       };
@@ -365,7 +411,7 @@ module cj_ep_target #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
-    end else if (take_data && phase_q == PhaseData) begin
+    end else if ((take_data && phase_q == PhaseData) || (held_w_valid && w_free)) begin
       w_valid_q <= 1'b1;
     end else if (mst_resp_i.w_ready) begin
       w_valid_q <= 1'b0;
@@ -373,7 +419,9 @@ module cj_ep_target #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_data && phase_q == PhaseData) begin
+    if (held_w_valid && w_free) begin
+      w_q <= held_w;
+    end else if (take_data && phase_q == PhaseData) begin
       w_q <= '{
           data: req_flit_i.data,
           strb: upper_beat ? hold_q.mask[LineBytes-1:HalfBytes] : hold_q.mask[HalfBytes-1:0],
@@ -523,8 +571,9 @@ module cj_ep_target #(
 
   // Outstanding memory transactions and a lone R beat wait for the memory's valids, which
   // open the clock gate by themselves
+  // Held writes age and issue on their own, so they keep the section clocked
   assign active_o = hold_valid_q || ar_valid_q || aw_valid_q || w_valid_q || b_valid_q
-      || r_full_q || emit_count_q != '0;
+      || r_full_q || emit_count_q != '0 || !held_empty;
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -581,10 +630,15 @@ module cj_ep_target #(
   assert property (issue |-> free_q[alloc_index]);
   a_free_only_used :
   assert property (load |-> !free_q[done_index]);
-  a_filter_no_underflow :
-  assert property (load_write |-> filter_q[done_entry.hash] != '0 || issue_write);
-  a_hold_line_clear :
-  assert property (issue_write |-> !filter_busy[hold_hash_q]);
+  a_issue_line_clear :
+  assert property (issue_write |-> !line_busy);
+  a_held_issue_line_clear :
+  assert property (held_issue |-> !held_line_busy && held_entry_q[held_entry]
+      && !free_q[held_entry]);
+  a_w_not_mixed :
+  assert property (!(held_w_valid && w_free && take_data && phase_q == PhaseData));
+  a_held_one_drop :
+  assert property (!(held_drop && drop_now));
 `endif
 
 endmodule

@@ -2,12 +2,13 @@
 // The entry states and list flags sit in flops because allocation, the response check, the sweep
 // and the free path all touch them in one cycle, and everything wider sits in register files. Lines
 // of one AXI ID and direction form a linked list in issue order, and a burst is queued for the
-// response side once all its lines have completed and its first line heads the list.
+// response side once all its lines have completed and its first line heads the list. A write that
+// the request side sets aside is held: its entry neither times out nor takes a response until it is
+// released, and its issue epoch is written at the release.
 module cj_ep_track #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned Entries = Cfg.track_entries,
-    localparam int unsigned IndexWidth = $clog2(Entries),
-    localparam int unsigned HashWidth = $clog2(Cfg.filter_buckets)
+    localparam int unsigned IndexWidth = $clog2(Entries)
 ) (
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
@@ -18,11 +19,14 @@ module cj_ep_track #(
     /* verilator lint_off UNUSEDSIGNAL */  // the line address and attributes go to the packet
     input  cj_pkg::ep_line_t                                              alloc_line_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                [          HashWidth-1:0]                 alloc_hash_i,
+    input  logic                                                          alloc_held_i,
     output logic                [         IndexWidth-1:0]                 alloc_index_o,
     output logic                [cj_pkg::TagGenWidth-1:0]                 alloc_generation_o,
-    output logic                                                          release_valid_o,
-    output logic                [          HashWidth-1:0]                 release_hash_o,
+    // set-aside write released, and counted write completed
+    input  logic                                                          release_valid_i,
+    input  logic                [         IndexWidth-1:0]                 release_index_i,
+    output logic                                                          complete_valid_o,
+    output logic                [         IndexWidth-1:0]                 complete_index_o,
     // response flit in the receive register
     input  cj_pkg::flit_t                                                 rx_flit_i,
     output logic                                                          next_write_valid_o,
@@ -69,10 +73,9 @@ module cj_ep_track #(
   } entry_state_e;
 
   typedef struct packed {
-    index_t               leader;
-    logic                 write;
-    logic                 counted;
-    logic [HashWidth-1:0] hash;
+    index_t leader;
+    logic   write;
+    logic   counted;
   } complete_info_t;
 
   typedef struct packed {
@@ -85,6 +88,7 @@ module cj_ep_track #(
   logic         [               Entries-1:0] head_q;
   logic         [               Entries-1:0] tail_q;
   logic         [               Entries-1:0] complete_q;
+  logic         [               Entries-1:0] held_q;
   logic         [                 Lists-1:0] list_valid_q;
 
   // ------------------------------------------------------------------
@@ -173,9 +177,7 @@ module cj_ep_track #(
       .clk_i(clk_i),
       .we_i(alloc_fire),
       .waddr_i(alloc_index),
-      .wdata_i({
-        alloc_leader, alloc_line_i.write, alloc_line_i.write && !alloc_line_i.decerr, alloc_hash_i
-      }),
+      .wdata_i({alloc_leader, alloc_line_i.write, alloc_line_i.write && !alloc_line_i.decerr}),
       .re_i(c0_read),
       .raddr_i(c0_index),
       .rdata_o(complete_info_read),
@@ -259,8 +261,9 @@ module cj_ep_track #(
   index_t                    sweep_index;
   logic                      check_active;
 
+  // A held entry is left out of both ways to leave the waiting state
   for (genvar i = 0; i < Entries; i++) begin : g_waiting
-    assign waiting[i] = state_q[i] == EntryWaiting;
+    assign waiting[i] = state_q[i] == EntryWaiting && !held_q[i];
   end
 
   cj_ep_check #(
@@ -273,6 +276,8 @@ module cj_ep_track #(
       .alloc_index_i     (alloc_index),
       .alloc_write_i     (alloc_line_i.write),
       .alloc_generation_i(alloc_generation_o),
+      .release_valid_i   (release_valid_i),
+      .release_index_i   (release_index_i),
       .waiting_i         (waiting),
       .empty_i           (empty_o),
       .decerr_pending_i  (decerr_valid_q),
@@ -335,8 +340,8 @@ module cj_ep_track #(
   assign c0_read = c0.valid;
   assign c0_index = c0.index;
 
-  assign release_valid_o = c1_valid_q && complete_info_read.counted;
-  assign release_hash_o = complete_info_read.hash;
+  assign complete_valid_o = c1_valid_q && complete_info_read.counted;
+  assign complete_index_o = c1_index_q;
 
   assign count_now = (c3_valid_q && c3_leader_q == c2_leader_q) ? c3_count_q : count_read;
   assign count_next = count_now - 1'b1;
@@ -512,6 +517,7 @@ module cj_ep_track #(
       head_q       <= '0;
       tail_q       <= '0;
       complete_q   <= '0;
+      held_q       <= '0;
       list_valid_q <= '0;
     end else begin
       // The leader line is freed before its burst retires and may be allocated again, so its
@@ -559,9 +565,13 @@ module cj_ep_track #(
         list_valid_q[a1_list_q] <= 1'b1;
       end
 
-      // allocate
+      // allocate and release
       if (alloc_fire) begin
         state_q[alloc_index] <= alloc_line_i.decerr ? EntryDone : EntryWaiting;
+        held_q[alloc_index]  <= alloc_held_i;
+      end
+      if (release_valid_i) begin
+        held_q[release_index_i] <= 1'b0;
       end
     end
   end
@@ -589,6 +599,17 @@ module cj_ep_track #(
   assert property (!(decerr_valid_q && tail_completion.valid && alloc_fire && alloc_line_i.decerr));
   a_in_use_bounded :
   assert property (in_use_q <= (IndexWidth + 1)'(Entries));
+
+  // Held entries
+  a_held_is_counted_write :
+  assert property (alloc_fire && alloc_held_i |-> alloc_line_i.write && !alloc_line_i.decerr);
+  a_release_held_entry :
+  assert property (release_valid_i |-> held_q[release_index_i]
+      && state_q[release_index_i] == EntryWaiting);
+  a_release_not_with_alloc :
+  assert property (!(release_valid_i && alloc_valid_i));
+  a_held_not_completed :
+  assert property (c0.valid |-> !held_q[c0.index]);
 
   // Register files are enabled only for an access whose result is taken
   a_info_read_used :
