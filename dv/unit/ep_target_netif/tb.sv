@@ -573,10 +573,7 @@ module tb;
         return;
       end
       if (remote[index].head.kind == KindReadReq) expect_ar.push_back(index);
-      else begin
-        expect_aw.push_back(index);
-        expect_w.push_back(index);
-      end
+      else expect_aw.push_back(index);
     end else if (!tail.poison) begin
       expect_reorder.push_back(pkt);
     end
@@ -731,6 +728,24 @@ module tb;
     return data;
   endfunction
 
+  int aw_matched = -1;
+  int passed_writes = 0;
+
+  function automatic int match_aw();
+    int pick;
+    int index;
+    pick = -1;
+    foreach (expect_aw[i]) begin
+      if (pick < 0 && remote[expect_aw[i]].head.line == mst_req.aw.addr[AxiAddrWidth-1:6]) pick = i;
+    end
+    if (pick < 0) return -1;
+    index = expect_aw[pick];
+    expect_aw.delete(pick);
+    if (pick > 0) passed_writes++;
+    expect_w.push_back(index);
+    return index;
+  endfunction
+
   function automatic void schedule(int index, bit write);
     answer_t answer;
     answer.index = index;
@@ -743,6 +758,7 @@ module tb;
     if (!rst_n) begin
       mst_resp <= '0;
       w_beat = 0;
+      aw_matched = -1;
       r_open.delete();
       r_beat_of.delete();
       b_pending = -1;
@@ -778,14 +794,20 @@ module tb;
         end
       end
 
-      // AW, with the same-line rule
+      // AW, with the same-line rule. A held write is passed by writes to other lines, so we take the
+      // oldest waiting write of the AW's line, and W beats then follow AW order. A write's first W
+      // beat may come before its AW handshake, and then it matches the AW on the bus.
+      if (mst_req.w_valid && mst_resp.w_ready && expect_w.size() == 0 && aw_matched < 0
+          && mst_req.aw_valid)
+        aw_matched = match_aw();
       if (mst_req.aw_valid && mst_resp.aw_ready) begin
         int index;
         remote_req_t req;
         logic [AxiAddrWidth-1:0] addr;
-        if (expect_aw.size() == 0) fail("unexpected AW");
+        index = aw_matched >= 0 ? aw_matched : match_aw();
+        aw_matched = -1;
+        if (index < 0) fail("unexpected AW");
         else begin
-          index = expect_aw.pop_front();
           req   = remote[index];
           addr  = {req.head.line, 6'd0};
           if (req.head.length == 2'd2 && req.head.mask[31:0] == '0 && req.head.mask[63:32] != '0)
@@ -947,6 +969,8 @@ module tb;
   // Counters and sequence
 
   int line_hold_cycles = 0;
+  int held_writes = 0;
+  int held_drops = 0;
   int table_full_cycles = 0;
   int route_drops_seen = 0;
   int double_drops = 0;
@@ -956,10 +980,45 @@ module tb;
     if (cycle > Watchdog) $fatal(1, "watchdog expired in phase %s", phase);
     if (rst_n && target_drop) seen_drops++;
     if (rst_n && u_target.line_busy && !u_target.expired) line_hold_cycles++;
+    if (rst_n && u_target.hold_now) held_writes++;
+    if (rst_n && u_target.held_drop) held_drops++;
     if (rst_n && u_target.hold_valid_q && !u_target.entry_free) table_full_cycles++;
     if (rst_n) route_drops_seen += $countones(route_drop);
     if (rst_n && route_drop == 2'b11) double_drops++;
   end
+
+  // A write held behind a write to its line that waits for its B keeps aging, and is dropped once
+  // its age reaches LIFETIME
+  task automatic held_aged_check();
+    int index;
+    int drops_before;
+    int held_drops_before;
+    int saved_pool;
+    int saved_read;
+    phase = "held_aged";
+    saved_pool = line_pool;
+    saved_read = read_percent;
+    line_pool = 1;
+    read_percent = 0;
+    answer_hold = 1;
+    rx_request_index[0] = make_remote_request(0, 0);
+    while (rx_queue[0].size() != 0) @(posedge clk);
+    index = make_remote_request(0, Lifetime - 100);
+    rx_request_index[0] = index;
+    while (rx_queue[0].size() != 0) @(posedge clk);
+    drops_before = expected_drops;
+    held_drops_before = held_drops;
+    wait_cycles(400);
+    foreach (expect_aw[i]) if (expect_aw[i] == index) expect_aw.delete(i);
+    remote[index].expect_drop = 1;
+    expected_drops = drops_before + 1;
+    if (held_drops != held_drops_before + 1)
+      fail($sformatf("%0d held writes dropped for age, expected 1", held_drops - held_drops_before));
+    answer_hold = 0;
+    line_pool = saved_pool;
+    read_percent = saved_read;
+    drain(20000);
+  endtask
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -1193,6 +1252,10 @@ module tb;
     drain(40000);
     $display("mixed: %0d local requests, %0d responses, %0d to reorder, %0d drops, %0d hold cycles",
              local_packets_checked, responses_seen, reorder_seen, seen_drops, line_hold_cycles);
+    $display("mixed: %0d writes held, %0d requests issued past a waiting write", held_writes,
+             passed_writes);
+    if (held_writes == 0) fail("no write was held at the target");
+    if (passed_writes == 0) fail("no request passed a held write");
 
     // VC 0 starved of credits while responses keep leaving
     phase = "starve";
@@ -1224,6 +1287,7 @@ module tb;
     drain(40000);
 
     aged_request_check();
+    held_aged_check();
     double_drop();
     full_table();
     if ($test$plusargs("park")) park_full();

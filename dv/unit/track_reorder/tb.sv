@@ -81,6 +81,8 @@ module tb;
   int max_len = 15;
   int single_line = 0;
   int reset_at = 0;
+  int expect_pass = 0;
+  int expect_long_hold = 0;
   int stale_delivered = 0;
   longint errors = 0;
   longint cycle = 0;
@@ -102,6 +104,10 @@ module tb;
     logic   [          511:0] data;
     bit                       sent;
     longint                   send_time;
+    bit                       allocated;
+    longint                   alloc_time;
+    longint                   alloc_seq;
+    int                       order;
     logic   [TagGenWidth-1:0] generation;
     int                       index;
     bit                       executed;
@@ -264,6 +270,7 @@ module tb;
         current.data = '0;
         b.lines.push_back(current);
         if (!b.decerr) begin
+          current.order = write ? write_lines.size() : read_lines.size();
           if (write) write_lines.push_back(current);
           else read_lines.push_back(current);
           all_lines.push_back(current);
@@ -382,18 +389,57 @@ module tb;
   int        late_sent = 0;
   longint    request_count = 0;
 
+  // An older write from the same ID to the same line must have been sent and have completed at the
+  // initiator, by its response or by its timeout. A set-aside write's timeout runs from its release,
+  // a few cycles before it is sent.
   function automatic bit write_blocked(LineReq younger);
-    // An older write from the same ID to the same line must have completed at the initiator
-    for (int k = write_sent - 2; k >= 0 && k >= write_sent - 400; k--) begin
+    for (int k = younger.order - 1; k >= 0 && k >= younger.order - 400; k--) begin
       LineReq older = write_lines[k];
-      if (older.id == younger.id && older.line == younger.line && older.sent && !older.checked) begin
-        if (!(older.responded && !older.poisoned && older.arrive_time <= cycle)
+      if (older.id == younger.id && older.line == younger.line && !older.checked) begin
+        if (!older.sent) return 1;
+        if (!(older.responded && older.arrive_time <= cycle)
             && !(cycle - older.send_time >= Timeout - Slack))
           return 1;
       end
     end
     return 0;
   endfunction
+
+  // Line requests by tag, learned from the allocation handshake. Lines of one direction take
+  // their entries in burst order, and a decode error takes an entry without a line request.
+  LineReq by_index[int];
+  int     read_allocated = 0;
+  int     write_allocated = 0;
+  longint alloc_count = 0;
+  longint unsent_allocs[longint];
+  longint passes = 0;
+  longint long_holds = 0;
+
+  task automatic watch_allocation();
+    LineReq line;
+    ep_line_t alloc;
+    if (!(dut.alloc_valid && dut.alloc_ready)) return;
+    alloc = dut.alloc_line;
+    alloc_count++;
+    if (alloc.decerr) return;
+    if (alloc.write) begin
+      if (write_allocated < write_lines.size()) line = write_lines[write_allocated++];
+    end else begin
+      if (read_allocated < read_lines.size()) line = read_lines[read_allocated++];
+    end
+    if (line == null) begin
+      fail("allocation with no line request behind it");
+      return;
+    end
+    if (alloc.line != line.line) fail($sformatf("line %h allocated, expected %h", alloc.line, line.line));
+    line.allocated = 1;
+    line.alloc_time = cycle;
+    line.alloc_seq = alloc_count;
+    line.index = int'(dut.alloc_index);
+    line.generation = dut.alloc_generation;
+    by_index[line.index] = line;
+    unsent_allocs[alloc_count] = cycle;
+  endtask
 
   task automatic take_request();
     head_t head;
@@ -402,19 +448,25 @@ module tb;
     response_t resp;
     int r;
     head = head_t'(rx_flits[0].data);
-    if (head.kind == KindWriteReq) begin
-      if (write_sent < write_lines.size()) line = write_lines[write_sent++];
-    end else begin
-      if (read_sent < read_lines.size()) line = read_lines[read_sent++];
-    end
-    if (line == null) begin
+    if (by_index.exists(int'(head.tag.index))) line = by_index[int'(head.tag.index)];
+    if (line == null || line.sent || line.generation != head.tag.generation
+        || line.write != (head.kind == KindWriteReq)) begin
       fail("request packet with no line request behind it");
       return;
     end
+    if (line.checked) fail($sformatf("line %h sent after its burst was answered", line.line));
+    if (line.write) write_sent++;
+    else read_sent++;
+    // A packet passes when an entry allocated before its own is still unsent
+    unsent_allocs.delete(line.alloc_seq);
+    if (unsent_allocs.size() > 0) begin
+      longint oldest;
+      void'(unsent_allocs.first(oldest));
+      if (oldest < line.alloc_seq) passes++;
+    end
     line.sent = 1;
     line.send_time = cycle;
-    line.generation = head.tag.generation;
-    line.index = int'(head.tag.index);
+    if (line.write && cycle - line.alloc_time >= Timeout) long_holds++;
     request_count++;
     if (head.line != line.line) fail($sformatf("line %h expected %h", head.line, line.line));
     if (head.dst != node_id_t'(line.line[41:26])) fail("destination differs from address");
@@ -713,6 +765,7 @@ module tb;
         last_progress = cycle;
       if (axi_resp.r_valid && axi_req.r_ready) check_r();
       if (axi_resp.b_valid && axi_req.b_ready) check_b();
+      watch_allocation();
       timeout_events += longint'(event_timeout);
       late_events += longint'(event_late);
       decerr_events += longint'(event_decerr);
@@ -743,6 +796,10 @@ module tb;
     all_lines.delete();
     read_sent = read_lines.size();
     write_sent = write_lines.size();
+    read_allocated = read_lines.size();
+    write_allocated = write_lines.size();
+    by_index.delete();
+    unsent_allocs.delete();
     timeout_events = 0;
     late_events = 0;
     request_events = 0;
@@ -777,6 +834,8 @@ module tb;
     void'($value$plusargs("max_len=%d", max_len));
     void'($value$plusargs("single_line=%d", single_line));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("expect_pass=%d", expect_pass));
+    void'($value$plusargs("expect_long_hold=%d", expect_long_hold));
 
     cfg = '0;
     cfg.group_id = OwnGroup;
@@ -842,6 +901,8 @@ module tb;
       if (!all_lines[k].sent) fail($sformatf("line %h never sent", all_lines[k].line));
       if (!all_lines[k].checked) fail($sformatf("line %h never answered", all_lines[k].line));
     end
+    if (expect_pass != 0 && passes == 0) fail("no request passed a held write");
+    if (expect_long_hold != 0 && long_holds == 0) fail("no write was held for a whole timeout");
     count_late();
     late_lo += stale_delivered;
     late_hi += stale_delivered;
@@ -853,6 +914,8 @@ module tb;
     if (request_events != request_count) fail("request events do not match packets");
     $display("bursts %0d, line requests %0d, timeouts %0d, late %0d, decode errors %0d, cycles %0d",
              bursts_done, request_count, timeout_events, late_events, decerr_events, cycle);
+    $display("requests sent past an older unsent entry %0d, writes held for a whole timeout %0d", passes,
+             long_holds);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
