@@ -253,3 +253,90 @@ afterwards.
      - Column room read from a register that lags one grant lets a second head into a nearly full column.
      - The reservation count is updated in the grant cycle, so ``col_free`` is exact in the next one.
      - crossbar
+
+Endpoint hold revision
+----------------------
+
+The group throughput runs were limited by the endpoints (H1), and the fix changed the architecture of the
+same-line write rules at both ends of the network. The changed plan was reviewed by a reviewer who had no
+part in it, from the requirements, the specification and the RTL it changed (H2 to H9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 37 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - H1
+     - high
+     - Measured in the group runs: a write whose filter bucket was non-zero stopped the whole in-order line
+       stream, reads and other IDs included, until that bucket's write completed. A master kept 18 to 23
+       lines in flight at any latency.
+     - The write takes its entry in order and is set aside in an 8-entry FIFO, so only it waits. The line
+       stream stops for a hazard only when that FIFO is full.
+     - track_reorder (one line, four IDs: requests sent past set-aside writes), endpoint_level (throughput
+       run)
+   * - H2
+     - high
+     - A write held at the target behind a write that the memory takes 70,000 cycles to answer is never
+       checked against ``LIFETIME`` again. Its initiator times out, a read returns the old data, and then the
+       held write reaches memory.
+     - A held write keeps aging in its slot, and the oldest is dropped without a memory access or response
+       once its age reaches ``LIFETIME``, counted in ``LIFETIME_DROPS``.
+     - ep_target_netif (held_aged phase)
+   * - H3
+     - high
+     - With the timeout and age counted from allocation, a write held longer than ``LIFETIME`` behind a slow
+       older write is released already too old and dropped at the target, so a slow write becomes SLVERR.
+       Counting the held time also needed a clock that runs while writes are held (a stopped wait clock let
+       a late write land after a retry), and a release in the cycle of the held entry's own timeout sent a
+       write whose entry had completed.
+     - A set-aside entry is held in the tracking table, which the sweep and the response check skip, and its
+       issue epoch is written at the release. Its timeout and age start there, and nothing is cancelled.
+     - track_reorder (one line, one ID, lost writes: writes held for longer than the timeout are answered
+       OKAY)
+   * - H4
+     - medium
+     - The request side's clock gate closes when the split is idle and no packet waits, with a write set
+       aside. The older write's response clears its valid bit in another section, and the set-aside write is
+       never released.
+     - The request side is busy while its FIFO holds a write, and a write completion wakes it.
+     - track_reorder (ends of the one-line runs, where the last writes are set aside with the split idle)
+   * - H5
+     - medium
+     - The ID was folded into the same bits as the line, so sixteen IDs writing slots 256 lines apart all had
+       one signature, filled the FIFO and stalled the stream at one write per round trip.
+     - The ID is compared exactly and only the line is folded, so false holds are only between writes of one
+       ID. The specification gives the rate and a colliding pair.
+     - not covered by a measurement of false holds. track_reorder runs with a 4-bit fold, so its random runs
+       hold many writes falsely
+   * - H6
+     - medium
+     - The throughput target of 0.8 lines per cycle for half reads and half writes of whole lines is above
+       the terminal link's bound of about 0.5 lines per cycle, whatever the design does.
+     - The run computes the link bound of its own traffic and must reach 0.8 of it.
+     - endpoint_level (throughput run)
+   * - H7
+     - medium
+     - A write held at the target has its data flits in the request stream, in front of the next packet, and
+       nowhere to put them, so nothing can pass it.
+     - Four held slots keep the head fields and data of held writes. A full set stops the request stream.
+     - ep_target_netif (mixed phase: writes held and passed)
+   * - H8
+     - low
+     - A new write has issued AW and its first W beat waits for WREADY. If the held head then issued AW
+       and its beats went out as W came free, they would come before the new write's second beat, though
+       AXI4 W data follow AW order.
+     - A write issues only while no W beats of another write are still to come.
+     - ep_target_netif (W beats checked in AW order), assertion ``a_w_not_mixed``
+   * - H9
+     - medium
+     - If the valid-sent bit were set when a packet leaves the request side, two writes of one ID to one
+       line could both sit in the packet queue and be sent back to back, and land in either order.
+     - The bit is set in the cycle a write takes its entry for the packet queue, or leaves the FIFO, and a
+       write that matches the write ahead of it is set aside.
+     - track_reorder (every write sent is checked against older writes of its ID and line), assertions
+       ``a_direct_clear`` and ``a_release_clear``

@@ -479,9 +479,27 @@ response code of its line, and B carries the worst response of the burst's lines
 OKAY). Data on a beat with an error response are undefined.
 
 A write line request to a line that already has an older write outstanding from the same AWID is held back
-until the older one has completed at the initiator. The check uses a hash of (ID, line), so an unrelated
-write can occasionally be delayed too, but never reordered. The WRAP example above, as a write, sends its
-second request for line 0x40 only after the first has been answered.
+until the older one has completed at the initiator, by its response or by its timeout. Only the held write
+waits. It takes its tracking-table entry in issue order like every line request and is then set aside, and
+the reads, the writes to other lines and the other IDs behind it keep going at up to one line request per
+cycle. A later write of the same ID to the held line is set aside behind it, so writes of one ID to one line
+reach the network in issue order, each only once the one before it has completed. The WRAP example above, as
+a write, sends its second request for line 0x40 only after the first has been answered, and the request for
+line 0x00 between them is not delayed.
+
+The check compares the AWID exactly and a 16-bit fold of the line address, which is the XOR of address bits
+21:6, 37:22 and 47:38. Two writes of one ID to different lines with equal folds are therefore also held,
+though never reordered. Lines 0x00001 and 0x10000 (byte addresses 0x40 and 0x400000) are such a pair. For
+uniformly distributed lines a write is held falsely with a probability of at most n / 65,536, where n is the
+number of writes of its ID that have been sent and have not completed, so 0.78% when all 512 entries hold
+writes of one ID. Writes of different IDs never hold each other.
+
+Set-aside writes wait in one FIFO of 8 entries and leave it in order. The oldest leaves once no write that
+has gone to the network and not completed has its ID and fold, and it takes the place of a new line
+request in that cycle. A write counts as gone to the network from the cycle it takes its entry, or leaves
+the FIFO, on its way to the network interface. When the FIFO is full, a write that must be held waits at the
+head of the line stream, and every line request behind it waits too. This is the only case in which the
+stream stops for a same-line write.
 
 Exclusive accesses (AxLOCK = 1) are carried out as normal accesses and answered OKAY, which AXI defines as
 exclusive failure. A decode error (see `Node IDs and addresses`_) is answered DECERR for the whole burst in
@@ -494,6 +512,12 @@ Timeouts and late responses
 A line request whose response has not arrived times out no earlier than ``TIMEOUT`` cycles after it took its
 entry and no later than ``TIMEOUT`` + 1,536 cycles, not counting cycles in which completions hold the timeout sweep. It completes with SLVERR, its entry is freed and it is
 counted in ``TIMEOUTS``. ``TIMEOUT`` = 0 disables timeouts.
+
+A set-aside write does not time out while it waits, and its timeout counts from the cycle it leaves the FIFO
+instead. A response that names it while it waits is dropped as late. It waits at most for the write it was
+held behind and the writes ahead of it in the FIFO to complete, each by its response or its timeout, so
+with 8 entries it leaves within about 9 x (``TIMEOUT`` + 1,536) cycles of taking its entry, if each of those
+writes times out.
 
 A response is dropped with its data and counted in ``LATE_RESPONSES`` when its incarnation differs from
 ``INCARNATION``, when its generation differs from the entry's, or when its entry is not waiting for a response
@@ -521,16 +545,28 @@ A request is taken from the network only while a target-table entry is free. By 
 cycles it waited in the endpoint. A request whose age is at least ``LIFETIME`` is
 dropped without a memory access or response and counted in ``LIFETIME_DROPS``, and its initiator times out.
 
-A write is held back while an older write to the same line is outstanding on the memory port, so writes to
-one line reach the memory in the order they arrived at the endpoint. As at the initiator, the check uses a
-line hash and a false match only delays. Reads are not held. A request packet with filler flits is discarded
+A write is held back while an older write to the same line is outstanding on the memory port or held at the
+endpoint, so writes to one line reach the memory in the order they arrived at the endpoint. The compare is
+exact on the 42-bit line address, so no write is held for another line. A held write takes its target-table
+entry and moves with its data into one of 4 held slots, and the requests behind it, reads of any line and
+writes to other lines, pass it. A read that passes a held write to its line has its AR issued before that
+write's AW. The held writes form one FIFO over all lines. The oldest issues once no write to its line is
+outstanding on the memory port, ahead of a new write in that cycle, and the others wait behind it even if
+their own lines are free. When all 4 slots are taken, a write that must be held waits in the request
+stream, and the requests behind it wait too. This is the only case in which the target stops for a
+same-line write. W beats always follow AW order.
+
+A held write keeps aging while it waits. When the oldest held write has an age of at least ``LIFETIME``, it
+is dropped without a memory access or response, its entry is freed and it is counted in
+``LIFETIME_DROPS``, as a request that arrives too old is. A request packet with filler flits is discarded
 without a memory access.
 
 Timeout programming
 ~~~~~~~~~~~~~~~~~~~
 
 The age of a request counts every cycle it waits in a router or an endpoint from issue on, including time
-in column buffers while an output wakes. It does not count cable time, and it leaves out at most 3 cycles
+in column buffers while an output wakes and time held at the target. A set-aside write is issued when it
+leaves the set-aside FIFO, where its timeout starts too, so the rule below covers it unchanged. It does not count cable time, and it leaves out at most 3 cycles
 per router traversal and at most 8 cycles in each endpoint. To keep a request that has timed out at its
 initiator from ever reaching memory, software must program
 
@@ -681,6 +717,14 @@ read and write of one ID, same line                    no order between them. Th
                                                        each byte
 two writes of one ID, same line                        the second waits for the first's response, and memory ends with
                                                        the second
+held write and a later write of its ID to another      the later write passes it
+line
+held write and a later read of its ID and line         the read is sent first. As for any read and write of one ID, it
+                                                       returns the old or new value of each byte
+two writes of one ID, same line, the first lost in     the second is sent once the first has timed out. A first that
+the network                                            is still in the network is dropped for ``LIFETIME`` under the
+                                                       rule in `Timeout programming`_, so memory ends with the second
+write held at the target and a later read of the line  the read passes it, and its AR is issued before the write's AW
 two reads of one ID, same line                         both sent at once, returned in AR order
 writes from two clusters to one line                   executed in the order they reach the target endpoint, which is
                                                        free. Memory ends with the later arrival on every byte it writes

@@ -474,15 +474,51 @@ gate between a flop and an initiator pin is the AND of AWREADY and ARREADY with 
 Per AXI ID and direction, entries form a linked list in issue order. The list gives the order in which
 responses are returned and lets a burst be followed from line to line.
 
-A counting filter of 64 buckets, indexed by a hash of (ID, line), holds back a write line request while an
-older write of the same ID to the same line is outstanding. A bucket counts up at issue and down when the
-write completes, so a false match only delays.
+Same-line writes
+~~~~~~~~~~~~~~~~
+
+A line request waits one cycle in a decide register (cj_ep_request) between the split and the tracking
+table. As a write enters, we check it for an older write of its ID to its line, and in the next cycle it takes
+its entry either way. A clear write goes to the packet queue, and a write that may conflict is set aside in
+a FIFO of 8 packets (cj_ep_hold), so only that write waits. An earlier version stopped the whole line stream
+behind such a write until the older one completed, which held a master to 18 to 23 lines in flight at any
+latency in the group runs.
+
+The check works on signatures, the 8-bit AXI ID and a 16-bit XOR fold of the line address. Every tracking
+entry has a valid bit and a signature in flops (512 x 25 bits). The valid bit is set when a write goes to the
+packet queue, at allocation or at its release from the FIFO, and cleared when the tracking table reports
+that the write completed (``complete_valid_o``, one cycle after the completion). Because a matching write
+always goes into the FIFO, at most one valid entry has a given signature. A new write conflicts when its
+signature matches a valid entry, a FIFO entry or the write in the decide register ahead of it, which takes its
+entry in the cycle the new one loads. The last compare stands in for a bypass, since that write's valid bit or
+FIFO entry appears only at the next edge. Set-aside writes only leave the FIFO, so a write found clear cannot
+become a conflict while it waits in the decide register. A completion in that time can only leave it with a
+stale conflict, which costs one trip through the FIFO.
+
+Only the FIFO head leaves. Its check is registered, made in the cycle before on the signature that will be
+the head (the current head, the one behind it if the head leaves now, or the write being pushed into an empty
+FIFO). A head that leaves becomes a valid entry at the next edge, so we also compare it with the next head in
+the cycle it leaves. A release takes the packet queue's push, and the tracking table's epoch file, so no line
+is allocated in a release cycle. When the FIFO is full and the write in the decide register conflicts, the
+stream stops there.
+
+The two searches, for the stream head and the next FIFO head, are 512 parallel compares of 25 bits each,
+reduced by one OR tree. Both start from flops (the split's line register and the FIFO) and end in flops (the
+decide register's conflict flag and the head's clear flag), so neither is on the allocation path.
+
+A set-aside write is marked held in the tracking table (``held_q``). A held entry counts as not waiting for
+the response check and for the timeout sweep, so it neither takes a response nor times out. At the release
+its issue epoch is written and the flag clears, so its timeout starts then. The request side counts as busy
+while the FIFO holds a write, which keeps its clock gate open, and a completion wakes it to clear its valid
+bit.
 
 Timeouts
 ~~~~~~~~
 
 A sweep pointer visits one entry per cycle, 512 cycles for the whole table, and compares the entry's issue
-epoch with an epoch counter. An entry found old enough completes with SLVERR and is freed. That is where the
+epoch with an epoch counter. An entry found old enough completes with SLVERR and is freed. Held entries are
+skipped, and a release writes the epoch like an allocation does, so a visit in the cycle of either write is
+skipped too. That is where the
 timeout window of TIMEOUT to TIMEOUT + 1024 cycles comes from.
 
 The sweep and the response check sit together in cj_ep_check, below cj_ep_track, because they are the
@@ -514,9 +550,19 @@ Target side
 ~~~~~~~~~~~
 
 cj_ep_target takes a request packet from the network only when a target-table entry (64) is free, checks
-its age against ``LIFETIME`` and issues it on the memory port with the entry index as AXI ID. A second counting
-filter keyed by line hash holds a write while an older write to the same line is outstanding on the memory
-port. The response packet goes back to the request's source with its tag.
+its age against ``LIFETIME`` and issues it on the memory port with the entry index as AXI ID. The response
+packet goes back to the request's source with its tag.
+
+Every table entry keeps its line address, so a write in the decide register is compared exactly with every
+entry in use that holds a write, issued or held. On a match it takes its entry and moves into cj_ep_held,
+which keeps 4 slots of head and data (two 256-bit words each), and its data flits go into the slot as they
+arrive instead of onto W. The next head can then be decided, so reads and writes to other lines pass it. The
+slots are one FIFO over all lines. Its head is compared with the issued writes only (``held_line_hit``), and
+once its line is free it takes AW ahead of the decide register. Its W beats are played out of the slot. A
+write issues only while no W beats of another write are still to come (from the decide register or from a
+slot), so W stays in AW order. Each slot counts its own age up from the head's age, saturating, and the head
+is dropped and its entry freed once the count reaches ``LIFETIME``. A full set of slots stops the decide
+register on the next write that needs one.
 
 The memory may interleave read data of different IDs, so the first beat of every read is written into a
 64 x 256 register file (cj_rf_1r1w) at its ID. The last beat reads it back in the cycle it is taken and
@@ -566,8 +612,9 @@ computed from that state, is correct in the first cycle of a wake.
 =================  ===============  ==========================================  ======================================
 Section            Module           Busy while                                  Woken by
 =================  ===============  ==========================================  ======================================
-request side       cj_ep_request    a burst is being split, a line waits for    AWVALID, ARVALID, a filter release
-                                    its entry, a packet waits for injection     from the tracking table
+request side       cj_ep_request    a burst is being split, a line waits for    AWVALID, ARVALID, a write completion
+                                    its entry, a write is set aside, a packet   from the tracking table
+                                    waits for injection
 tracking table     cj_ep_track      an entry is in use (the timeout sweep), a   allocation request, response flit in
                                     pipeline stage holds a valid, a ring        the reorder buffer's receive
                                     prefetch is moving                          register, ready pop, line read or
@@ -577,7 +624,7 @@ reorder buffer     cj_ep_reorder    receive register, line walks, R read        
                                                                                 RREADY with RVALID, BREADY with BVALID
 target side        cj_ep_target     decide register, memory request             request flit from the network
                                     registers, a captured B or whole R, the     interface, BVALID or RVALID from the
-                                    response emitter                            memory
+                                    response emitter, a held write              memory
 network interface  cj_ep_netif      anything that clears ``idle_o``, credits    flit to inject from either class,
                                     outstanding included                        received flit, returned credit
 =================  ===============  ==========================================  ======================================
@@ -641,6 +688,10 @@ endpoint injection staging      cj_ep_inject                gets age 65,535 as i
 endpoint assembly               cj_ep_eject, one flag       keeps the mark in the ejection queue
 endpoint queue to the target    cj_ep_eject                 gets age 65,535 at the target handshake
 ==============================  ==========================  ================================================
+
+The held writes of the target side (cj_ep_held) use no stamp. Each of the four slots counts its write's age
+up by one per cycle, saturating, which is cheaper than an epoch count for so few entries, and the slot's clock
+runs anyway while it holds a write.
 
 Assembly holds at most one packet, so a single flag does the job there. It is set when the epoch
 advances onto the parity of the stamp of a head whose tail has not arrived. A stale head's time in the

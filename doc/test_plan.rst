@@ -138,7 +138,12 @@ instance fails the run.
 
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model
 that returns responses in random order, late, with wrong incarnation or generation, or poisoned. An AXI
-reference model decides every response.
+reference model decides every response. Write packets can leave out of issue order, so the network model
+learns each line's tag from the allocation handshake and matches packets by tag. Every write packet is
+checked against the older writes of its ID and line, which must have been sent and have completed. Two runs
+write one line: with four IDs and slow responses, requests must be sent past set-aside writes, and with one
+ID and lost responses, writes held for longer than the timeout must still be answered. The 16-entry
+configuration uses a 4-bit line fold, so the random runs set many writes aside for false matches.
 
 endpoint_level joins three cj_endpoint instances through a network model that plays the router, with AXI
 master and memory models and a reference model that decides every response. The network model checks on
@@ -160,7 +165,8 @@ answers out of order with random backpressure and error codes. With ``+mem_inter
 also interleaves the read data of up to eight IDs beat by beat. With ``+park`` a later phase fills the whole
 target table with reads whose first beats are parked while VC 3 credits are held back, then sends the last
 beats in random order before the credits return. It checks lifetime drops, the same-line write
-hold at the memory port, whole-packet injection with credits drawn at the head, responses passing
+hold at the memory port (writes must be held and passed in the mixed phase, and a held write that ages past
+``LIFETIME`` behind a write whose B is held back must be dropped), whole-packet injection with credits drawn at the head, responses passing
 requests that wait between packets for VC 0 credits, cut packets with poisoned body and tail flits (each
 reported once), and route drops of a request and a response in the same cycle, each counted.
 
@@ -793,7 +799,10 @@ Cover point                            Hit when
 ``track_late_stale_incarnation``       a late response with an old incarnation
 ``track_late_generation_mismatch``     a late response with a wrong generation
 ``track_late_not_waiting``             a late response for an entry that is not waiting
-``track_same_line_write_hold``         a write line request held by the filter
+``track_same_line_write_hold``         a write line request is set aside
+``track_set_aside_full``               a write that must be set aside waits for a full set-aside FIFO
+``track_line_passes_held_write``       a line request goes to the packet queue while a write is set aside
+``track_release_meets_line``           a set-aside write is released while a line waits in the decide register
 ``track_generation_wrap``              an entry is allocated with generation 0 after its last generation
 ``reorder_multi_line_out_of_order``    a read burst of several lines completes before an older burst of another ID
 ``reorder_r_stalled_b_ready``          R is held by backpressure while B is taken

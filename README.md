@@ -120,3 +120,5 @@ testing or reading the RTL, with its reason.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
 - CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
+- The endpoint figures of the timing table predate the set-aside FIFO and the held target writes (two searches of 512 signatures, exact line compares over the target table, four held slots), and cj_endpoint has not been synthesized since.
+- How often a write is set aside for a fold collision alone is not measured. The 0.78% in the specification is computed for uniformly distributed lines.
