@@ -517,7 +517,7 @@ A set-aside write does not time out while it waits, and its timeout counts from 
 instead. A response that names it while it waits is dropped as late. It waits at most for the write it was
 held behind and the writes ahead of it in the FIFO to complete, each by its response or its timeout, so
 with 8 entries it leaves within about 9 x (``TIMEOUT`` + 1,536) cycles of taking its entry, if each of those
-writes times out.
+writes times out. With ``TIMEOUT`` = 0 there is no such bound.
 
 A response is dropped with its data and counted in ``LATE_RESPONSES`` when its incarnation differs from
 ``INCARNATION``, when its generation differs from the entry's, or when its entry is not waiting for a response
@@ -564,11 +564,11 @@ without a memory access.
 Timeout programming
 ~~~~~~~~~~~~~~~~~~~
 
-The age of a request counts every cycle it waits in a router or an endpoint from issue on, including time
-in column buffers while an output wakes and time held at the target. A set-aside write is issued when it
-leaves the set-aside FIFO, where its timeout starts too, so the rule below covers it unchanged. It does not count cable time, and it leaves out at most 3 cycles
-per router traversal and at most 8 cycles in each endpoint. To keep a request that has timed out at its
-initiator from ever reaching memory, software must program
+The age of a request counts every cycle it waits in a router or an endpoint from issue on, including time in
+column buffers while an output wakes and time held at the target. A set-aside write is issued when it leaves
+the set-aside FIFO, where its timeout starts too, so the rule below covers it unchanged. It does not count
+cable time, and it leaves out at most 3 cycles per router traversal and at most 8 cycles in each endpoint. To
+keep a request that has timed out at its initiator from ever reaching memory, software must program
 
     ``TIMEOUT`` >= ``LIFETIME`` + C + 3 R + 16
 
