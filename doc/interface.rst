@@ -499,7 +499,9 @@ has gone to the network and not completed has its ID and fold, and it takes the 
 request in that cycle. A write counts as gone to the network from the cycle it takes its entry, or leaves
 the FIFO, on its way to the network interface. When the FIFO is full, a write that must be held waits at the
 head of the line stream, and every line request behind it waits too. This is the only case in which the
-stream stops for a same-line write.
+stream stops for a same-line write. Line requests that are not set aside go to the network interface in the
+order they took their entries, and a released write goes ahead of every line request that takes its entry
+after the release.
 
 Exclusive accesses (AxLOCK = 1) are carried out as normal accesses and answered OKAY, which AXI defines as
 exclusive failure. A decode error (see `Node IDs and addresses`_) is answered DECERR for the whole burst in
