@@ -1,9 +1,7 @@
-// Same-line write hazards of the request side. Every tracking entry of a write that has gone to the
-// packet queue keeps a valid bit and a signature (AXI ID and a fold of the line) in flops until the
-// write completes. A new write whose signature matches one of them, or a write already set aside,
-// is set aside in an in-order FIFO instead, and only the FIFO head is released, once its signature
-// matches no valid entry. The head's check is registered, so the released head itself is compared
-// against the next head in the cycle it leaves.
+// Same-line write hazards of the request side. Each tracking entry of a write on its way to the
+// network keeps a valid bit and a signature (AXI ID and a fold of the line) in flops until the write
+// completes. A new write that matches one of them or a set-aside write is set aside in an in-order
+// FIFO, whose head is released once it matches no valid entry.
 module cj_ep_hold #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter type packet_t = logic,
@@ -85,7 +83,9 @@ module cj_ep_hold #(
   assign release_packet_o = aside_packet_q[head_ptr_q];
   assign pop = release_valid_o;
 
-  // Next head's check. A push never meets a pop, because nothing is allocated in a release cycle.
+  // Next head's check, registered. The head leaving now becomes a valid entry only at the next edge,
+  // so it is compared with the next head directly. A push never meets a pop, because nothing is
+  // allocated in a release cycle.
   ptr_t next_ptr;
   logic next_clear;
 
