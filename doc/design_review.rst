@@ -151,7 +151,7 @@ covers it yet.
        newer write to the same line, which is issued on the memory port next to it. The memory completes
        them out of order and the old data wins.
      - The target holds a write while an older write to the same line is outstanding on the memory port,
-       with a counting filter keyed by line hash.
+       first with a counting filter keyed by line hash and now with exact line compares (H7).
      - ep_target_netif
    * - R5
      - medium

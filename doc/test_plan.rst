@@ -641,7 +641,7 @@ Mutant   Design                                      Configuration              
 M014     cj_switch_alloc with its cj_sa_input_pick   4 ports, 2 VCs, one row of the     a valid pick has the same speculation flag  proved
          instances                                   crossbar                           in both copies
 M023     cj_ep_initiator (request side, tracking     16 tracking entries, 16 reorder    while the word counters differ, no packet   waived
-         table, reorder buffer, clock gates)         lines, 8 filter buckets            is accepted, no head waits in the receive
+         table, reorder buffer, clock gates)         lines, 4 set-aside entries         is accepted, no head waits in the receive
                                                                                         register and the reorder bellow is empty
 M028     cj_regs with its counters                   product                            none                                        proved
 =======  ==========================================  =================================  ==========================================  ============
