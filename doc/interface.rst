@@ -406,6 +406,22 @@ transmit pins one cycle later than other heads (see `Latency and wake`_). A head
 the next cycle is then also one cycle late, as is every head that follows in an unbroken run of heads, one
 per cycle.
 
+Operating point
+'''''''''''''''
+
+The product runs with ``UGAL_THRESHOLD`` = 32 and ``SLEEP_PENALTY`` = 32, and software programs both before
+it enables adaptive routing. At the reset threshold of 0 a difference of a few flits between two estimates
+decides the route, so under uniform traffic about a quarter of the source decisions take an intermediate
+group and those packets cross two global links instead of one. With 32 an idle nonminimal port is chosen
+only once the minimal port holds 11 flits or more, while a local port held at its class cap of 34 flits by a
+saturated global link (3 x 34 = 102) still loses to a nonminimal port with up to 13 flits. The penalty keeps
+its reset value. A sleeping minimal port with an empty queue (E = 32) then yields to an awake nonminimal port
+with up to 12 flits, so light traffic stays on links that are awake.
+
+The value comes from the group test's throughput runs, which swept the threshold over 0, 16, 32, 64 and 128
+under uniform and group-shift traffic with UGAL-L. Those runs keep sleep disabled, so the penalty was not
+swept.
+
 Counters
 ''''''''
 

@@ -282,7 +282,7 @@
   endfunction
 
   // UGAL operating point of the throughput runs
-  localparam int UgalThreshold = 0;
+  localparam int UgalThreshold = 32;
   localparam int SleepPenalty = 32;
 
   task automatic wait_route_traffic();
