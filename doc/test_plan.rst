@@ -340,7 +340,7 @@ brackets is the share of our routers' source decisions that took an intermediate
 =========  ========================  ========================
 Threshold  Uniform, UGAL-L           Group shift, UGAL-L
 =========  ========================  ========================
-0          0.508 (22 to 25%)         0.120 (43 to 64%)
+0          0.503 (23 to 25%)         0.120 (43 to 64%)
 16         not run                   0.084 (35 to 46%)
 32         0.662 (4 to 6%)           0.073 (30 to 35%)
 64         0.674 (0.2 to 1.5%)       0.068 (7 to 14%)

@@ -62,9 +62,9 @@ models of the endpoint ordering protocol) run outside CI.
 | Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the pins by cycle 7 + wake latency | wake latency + 7 at latencies 4, 40 and 100, + 5 at 16 | `make test TESTS=group_level` (wake) |
 | Accepted throughput, uniform random, minimal routing | at least 75% | 66.6% (missed; 38.7% with wormhole switching) | `make test TESTS=group_level` (uniform +mode=0) |
 | Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 34.8% | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 50.8% (missed; 40.4% with wormhole switching) | `make test TESTS=group_level` (uniform +mode=2) |
-| Accepted throughput, uniform random, progressive | at least 75% | 50.6% (missed; 43.2% with wormhole switching) | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput, group shift, UGAL-L | at least 40% | 11.2% (missed; 16.2% with wormhole switching and remote groups that did not route by the mode) | `make test TESTS=group_level` (shift +mode=2) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 66.2% at the operating point, before the endpoints set same-line writes aside (missed; 50.3% at threshold 0) | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, progressive | at least 75% | 67.2% at the operating point, before the endpoints set same-line writes aside (missed) | `make test TESTS=group_level` (uniform +mode=3) |
+| Accepted throughput, group shift, UGAL-L | at least 40% | 7.3% at the operating point, before the endpoints set same-line writes aside (missed; 12.0% at threshold 0) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | at most 12.5% | 7.9% | `make test TESTS=group_level` (shift +mode=0) |
 | Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.815 flits per port per cycle (0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
 | Accepted throughput of one router, one VC per class | none for one router (reported) | 0.715 flits per port per cycle (0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
@@ -90,7 +90,7 @@ models of the endpoint ordering protocol) run outside CI.
 Each line is a target missed or not measured, a failing test kept in the suite, or a weakness found while
 testing or reading the RTL, with its reason.
 
-- Accepted throughput misses its targets in the group: uniform random reaches 66.6% (minimal), 50.8% (UGAL-L) and 50.6% (progressive) against 75%, and group shift under UGAL-L 11.2% against 40%. This follows the wormhole build, whose allocator was tuned five ways, and the cut-through rebuild. UGAL-L and progressive accept less than minimal routing, so their decisions divert too much traffic, which has not been traced. The runs are listed in `dv/expected_fail.txt`.
+- Accepted throughput misses its targets in the group. Before the endpoints set same-line writes aside, a master kept only 20 to 23 lines in flight, so uniform random reached 66.6% (minimal), 66.2% (UGAL-L) and 67.2% (progressive) against 75%, and group shift under UGAL-L 7.3% against 40%. No UGAL threshold served both patterns in that state: uniform traffic needs 32 or more and group shift does best at 0 (12.0%), so the operating point may have to change with the decision itself. The runs are listed in `dv/expected_fail.txt`.
 - group_level quiet fails: in router 3 the congestion estimator loads its broadcast copy and re-evaluation table in the first cycle of the 5,000-cycle idle window, while every clock gate stays closed. The terminal's sleep request rises last, and the estimate of every port, terminals included, follows the sleep levels of two cycles before, so its second stage loads one cycle after the window opens. Either the estimate should ignore terminal and loopback ports or the window should open two cycles after the last sleep request changes, which is a change to the specification and the UGAL reference model that has not been made. The run is listed in `dv/expected_fail.txt`.
 - group_level linkreset fails: 8 of 169 timeouts have no lost, cut or discarded packet to account for them, which has not been traced. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
@@ -103,7 +103,7 @@ testing or reading the RTL, with its reason.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
-- A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link.
+- A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
