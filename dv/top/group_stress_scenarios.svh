@@ -208,8 +208,8 @@
   // target tables are full and responses queue behind requests at both terminal inputs. Every round starts
   // from a drained group with a new supply of bursts, so that each one fills both tables. The run must
   // finish under the cycle watchdog.
-  // Reads only, because a write whose line hash matches a held write stops the target's queue while the
-  // memory stalls, and the table would not fill
+  // Reads only, because a held same-line write takes a target entry without reaching the memory port,
+  // where the table is observed
   task automatic run_two_stall();
     int fill_limit, full_hold;
     fill_limit = 3000;
