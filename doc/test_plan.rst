@@ -333,22 +333,25 @@ because every response then crosses the one link from group g + 1.
 Every throughput run programs the operating point of the specification (``UGAL_THRESHOLD`` 32,
 ``SLEEP_PENALTY`` 32) in the four routers and uses the same threshold in the remote groups, and
 ``+ugal_threshold`` and ``+sleep_penalty`` override both for a sweep. Sleep stays disabled (``IDLE_TIME`` 0)
-unless ``+idle_time`` is given. The operating point was chosen from the sweep below, run before the
-endpoints set same-line writes aside, when a master kept only 20 to 23 lines in flight. The percentage in
-brackets is the share of our routers' source decisions that took an intermediate group.
+unless ``+idle_time`` is given. The operating point was chosen from the sweep below. The first two columns were run before the endpoints
+set same-line writes aside, when a master kept only 20 to 23 lines in flight, and the last two after that
+change. The percentage in brackets is the share of our routers' source decisions that took an
+intermediate group.
 
-=========  ========================  ========================
-Threshold  Uniform, UGAL-L           Group shift, UGAL-L
-=========  ========================  ========================
-0          0.503 (23 to 25%)         0.120 (43 to 64%)
-16         not run                   0.084 (35 to 46%)
-32         0.662 (4 to 6%)           0.073 (30 to 35%)
-64         0.674 (0.2 to 1.5%)       0.068 (7 to 14%)
-128        0.657 (0%)                0.068 (0%)
-=========  ========================  ========================
+=========  ===================  ===================  ===================  ===================
+Threshold  Uniform, UGAL-L      Shift, UGAL-L        Uniform, UGAL-L      Shift, UGAL-L
+           (before)             (before)             (after)              (after)
+=========  ===================  ===================  ===================  ===================
+0          0.503 (23 to 25%)    0.120 (43 to 64%)    not measured         0.397 (71 to 81%)
+16         not run              0.084 (35 to 46%)    not measured         not measured
+32         0.662 (4 to 6%)      0.073 (30 to 35%)    0.771 (7 to 11%)     0.323 (55 to 78%)
+64         0.674 (0.2 to 1.5%)  0.068 (7 to 14%)     not run              not run
+128        0.657 (0%)           0.068 (0%)           not run              not run
+=========  ===================  ===================  ===================  ===================
 
-Uniform traffic gains nothing above 32, where it matches minimal routing, and group shift loses with every
-step up from 0, but at that time the endpoints bounded both patterns far below their targets.
+Uniform traffic needs a threshold of about 32, and group shift does better the lower the threshold. No
+single value reaches both targets, because the link toward group g + 1 saturates while its estimate at the
+router that owns it stays at a few flits (see the known issues of the README).
 
 The remote groups are joined to each other by modelled global links, one per pair of groups, each carrying one
 flit per cycle after a delay of 20 cycles, and to our group by the link models, on which they send whole
