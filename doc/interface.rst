@@ -418,7 +418,7 @@ saturated global link (3 x 34 = 102) still loses to a nonminimal port with up to
 its reset value. A sleeping minimal port with an empty queue (E = 32) then yields to an awake nonminimal port
 with up to 12 flits, so light traffic stays on links that are awake.
 
-The value comes from the group test's throughput runs, which swept the threshold over 0, 16, 32, 64 and 128
+The value comes from the group test's throughput runs, which swept the threshold from 0 to 128
 under uniform and group-shift traffic with UGAL-L. Those runs keep sleep disabled, so the penalty was not
 swept.
 

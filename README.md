@@ -61,7 +61,7 @@ models of the endpoint ordering protocol) run outside CI.
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 10 cycles | `make test TESTS=group_level` (zeroload) |
 | Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the pins by cycle 7 + wake latency | wake latency + 7 at latencies 4, 40 and 100, + 5 at 16 | `make test TESTS=group_level` (wake) |
 | Accepted throughput, uniform random, minimal routing | at least 75% | 75.8% | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 34.8% | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 34.8%, before the endpoints set same-line writes aside | `make test TESTS=group_level` (uniform +mode=1) |
 | Accepted throughput, uniform random, UGAL-L | at least 75% | 77.1% at the operating point (threshold 32) | `make test TESTS=group_level` (uniform +mode=2) |
 | Accepted throughput, uniform random, progressive | at least 75% | 76.3% at the operating point | `make test TESTS=group_level` (uniform +mode=3) |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 32.3% at the operating point (missed; 39.7% at threshold 0) | `make test TESTS=group_level` (shift +mode=2) |
