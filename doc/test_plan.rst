@@ -342,8 +342,8 @@ intermediate group.
 Threshold  Uniform, UGAL-L      Shift, UGAL-L        Uniform, UGAL-L      Shift, UGAL-L
            (before)             (before)             (after)              (after)
 =========  ===================  ===================  ===================  ===================
-0          0.503 (23 to 25%)    0.120 (43 to 64%)    not measured         0.397 (71 to 81%)
-16         not run              0.084 (35 to 46%)    not measured         not measured
+0          0.503 (23 to 25%)    0.120 (43 to 64%)    0.732 (25 to 27%)    0.397 (71 to 81%)
+16         not run              0.084 (35 to 46%)    not run              0.360 (66 to 80%)
 32         0.662 (4 to 6%)      0.073 (30 to 35%)    0.771 (7 to 11%)     0.323 (55 to 78%)
 64         0.674 (0.2 to 1.5%)  0.068 (7 to 14%)     not run              not run
 128        0.657 (0%)           0.068 (0%)           not run              not run

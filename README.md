@@ -61,8 +61,8 @@ models of the endpoint ordering protocol) run outside CI.
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 10 cycles | `make test TESTS=group_level` (zeroload) |
 | Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the pins by cycle 7 + wake latency | wake latency + 7 at latencies 4, 40 and 100, + 5 at 16 | `make test TESTS=group_level` (wake) |
 | Accepted throughput, uniform random, minimal routing | at least 75% | 75.8% | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 34.8%, before the endpoints set same-line writes aside | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 77.1% at the operating point (threshold 32) | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 47.1% (94% of the bound) | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 77.1% at the operating point (threshold 32), 73.2% at threshold 0 | `make test TESTS=group_level` (uniform +mode=2) |
 | Accepted throughput, uniform random, progressive | at least 75% | 76.3% at the operating point | `make test TESTS=group_level` (uniform +mode=3) |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 32.3% at the operating point (missed; 39.7% at threshold 0) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | at most 12.5% | 6.4% | `make test TESTS=group_level` (shift +mode=0) |
@@ -90,7 +90,7 @@ models of the endpoint ordering protocol) run outside CI.
 Each line is a target missed or not measured, a failing test kept in the suite, or a weakness found while
 testing or reading the RTL, with its reason.
 
-- Group shift under UGAL-L reaches 32.3% at the operating point against 40%, and 39.7% with a threshold of 0, where uniform traffic under UGAL-L fell to 50.3% before the endpoints set same-line writes aside (threshold 0 after that change not measured). The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`.
+- Group shift under UGAL-L reaches 32.3% at the operating point against 40%, and 39.7% with a threshold of 0, where uniform traffic under UGAL-L falls to 73.2%. The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`.
 - group_level quiet fails: in router 3 the congestion estimator loads its broadcast copy and re-evaluation table in the first cycle of the 5,000-cycle idle window, while every clock gate stays closed. The terminal's sleep request rises last, and the estimate of every port, terminals included, follows the sleep levels of two cycles before, so its second stage loads one cycle after the window opens. Either the estimate should ignore terminal and loopback ports or the window should open two cycles after the last sleep request changes, which is a change to the specification and the UGAL reference model that has not been made. The run is listed in `dv/expected_fail.txt`.
 - group_level linkreset fails: 8 of 169 timeouts have no lost, cut or discarded packet to account for them, which has not been traced. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
