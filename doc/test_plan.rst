@@ -146,7 +146,12 @@ instance fails the run.
 
 track_reorder drives the tracking table and reorder buffer from an AXI master model and a network model
 that returns responses in random order, late, with wrong incarnation or generation, or poisoned. An AXI
-reference model decides every response.
+reference model decides every response. Write packets can leave out of issue order, so the network model
+learns each line's tag from the allocation handshake and matches packets by tag. Every write packet is
+checked against the older writes of its ID and line, which must have been sent and have completed. Two runs
+write one line: with four IDs and slow responses, requests must be sent past set-aside writes, and with one
+ID and lost responses, writes held for longer than the timeout must still be answered. The 16-entry
+configuration uses a 4-bit line fold, so the random runs set many writes aside for false matches.
 
 endpoint_level joins three cj_endpoint instances through a network model that plays the router, with AXI
 master and memory models and a reference model that decides every response. The network model checks on
@@ -168,7 +173,8 @@ answers out of order with random backpressure and error codes. With ``+mem_inter
 also interleaves the read data of up to eight IDs beat by beat. With ``+park`` a later phase fills the whole
 target table with reads whose first beats are parked while VC 3 credits are held back, then sends the last
 beats in random order before the credits return. It checks lifetime drops, the same-line write
-hold at the memory port, whole-packet injection with credits drawn at the head, responses passing
+hold at the memory port (writes must be held and passed in the mixed phase, and a held write that ages past
+``LIFETIME`` behind a write whose B is held back must be dropped), whole-packet injection with credits drawn at the head, responses passing
 requests that wait between packets for VC 0 credits, cut packets with poisoned body and tail flits (each
 reported once), and route drops of a request and a response in the same cycle, each counted.
 
@@ -438,6 +444,29 @@ so the README reports it against that bound, while the run checks it against 0.7
 expected failure. Group shift with minimal routing is run beside it and must stay at or below 0.125,
 because every response then crosses the one link from group g + 1.
 
+Every throughput run programs the operating point of the specification (``UGAL_THRESHOLD`` 32,
+``SLEEP_PENALTY`` 32) in the four routers and uses the same threshold in the remote groups, and
+``+ugal_threshold`` and ``+sleep_penalty`` override both for a sweep. Sleep stays disabled (``IDLE_TIME`` 0)
+unless ``+idle_time`` is given. The operating point was chosen from the sweep below. The first two columns were run before the endpoints
+set same-line writes aside, when a master kept only 20 to 23 lines in flight, and the last two after that
+change. The percentage in brackets is the share of our routers' source decisions that took an
+intermediate group.
+
+=========  ===================  ===================  ===================  ===================
+Threshold  Uniform, UGAL-L      Shift, UGAL-L        Uniform, UGAL-L      Shift, UGAL-L
+           (before)             (before)             (after)              (after)
+=========  ===================  ===================  ===================  ===================
+0          0.503 (23 to 25%)    0.120 (43 to 64%)    0.732 (25 to 27%)    0.397 (71 to 81%)
+16         not run              0.084 (35 to 46%)    not run              0.360 (66 to 80%)
+32         0.662 (4 to 6%)      0.073 (30 to 35%)    0.771 (7 to 11%)     0.323 (55 to 78%)
+64         0.674 (0.2 to 1.5%)  0.068 (7 to 14%)     not run              not run
+128        0.657 (0%)           0.068 (0%)           not run              not run
+=========  ===================  ===================  ===================  ===================
+
+Uniform traffic needs a threshold of about 32, and group shift does better the lower the threshold. No
+single value reaches both targets, because the link toward group g + 1 saturates while its estimate at the
+router that owns it stays at a few flits (see the known issues of the README).
+
 The remote groups are joined to each other by modelled global links, one per pair of groups, each carrying one
 flit per cycle after a delay of 20 cycles, and to our group by the link models, on which they send whole
 packets only with credits for all their flits. In the uniform and shift scenarios they also carry the traffic
@@ -502,9 +531,13 @@ Run                                    Checks
                                        checker holds the ejection buffer to B = 50 with 16 per class, and the
                                        responses to four other masters, cluster (1, 0) among them, keep at
                                        least half of the rate they had before the stall
-``twostall``                           clusters (0, 0) and (1, 0) write and read each other while both memories
-                                       take requests until their 64-entry target tables are full and answer
-                                       none, three times. The run must complete under the cycle watchdog
+``twostall``                           clusters (0, 0) and (1, 0) read each other while both memories take
+                                       requests and answer none, in three rounds. Each round starts from a
+                                       drained group with 60 new bursts per master, and both memory ports must
+                                       hold 64 transactions (a full target table) within 3,000 cycles. The
+                                       tables then stay full for 1,000 cycles with responses queued behind
+                                       requests before the memories answer. The log gives the cycle at which
+                                       each table filled, and the run must complete under the cycle watchdog
 ``storm``                              every cluster writes to every other with memory backpressure and both
                                        class caps at 3, their smallest legal value, under the cycle watchdog
 ``tablefull``                          cluster (0, 0) keeps single-line bursts of one ID outstanding to the slow
@@ -757,7 +790,7 @@ Mutant   Design                                      Configuration              
 M014     cj_switch_alloc with its cj_sa_input_pick   4 ports, 2 VCs, one row of the     a valid pick has the same speculation flag  proved
          instances                                   crossbar                           in both copies
 M023     cj_ep_initiator (request side, tracking     16 tracking entries, 16 reorder    while the word counters differ, no packet   waived
-         table, reorder buffer, clock gates)         lines, 8 filter buckets            is accepted, no head waits in the receive
+         table, reorder buffer, clock gates)         lines, 4 set-aside entries         is accepted, no head waits in the receive
                                                                                         register and the reorder bellow is empty
 M028     cj_regs with its counters                   product                            none                                        proved
 =======  ==========================================  =================================  ==========================================  ============
@@ -915,7 +948,10 @@ Cover point                            Hit when
 ``track_late_stale_incarnation``       a late response with an old incarnation
 ``track_late_generation_mismatch``     a late response with a wrong generation
 ``track_late_not_waiting``             a late response for an entry that is not waiting
-``track_same_line_write_hold``         a write line request held by the filter
+``track_same_line_write_hold``         a write line request is set aside
+``track_set_aside_full``               a write that must be set aside waits for a full set-aside FIFO
+``track_line_passes_held_write``       a line request goes to the packet queue while a write is set aside
+``track_release_meets_line``           a set-aside write is released while a line waits in the decide register
 ``track_generation_wrap``              an entry is allocated with generation 0 after its last generation
 ``reorder_multi_line_out_of_order``    a read burst of several lines completes before an older burst of another ID
 ``reorder_r_stalled_b_ready``          R is held by backpressure while B is taken

@@ -63,12 +63,12 @@ test of the synthesized eight-port node in Icarus Verilog, a release check like 
 | Zero-load hop at a transit router of the group | at most 10 cycles | 9 cycles, receive pins to transmit pins | `make test TESTS=group_level` (remote) |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 10 cycles | `make test TESTS=group_level` (zeroload) |
 | Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the pins by cycle 7 + wake latency | wake latency + 7 at latencies 4, 40 and 100, + 5 at 16 | `make test TESTS=group_level` (wake) |
-| Accepted throughput, uniform random, minimal routing | at least 75% | 66.6% (missed; 38.7% with wormhole switching) | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 34.8% | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 50.8% (missed; 40.4% with wormhole switching) | `make test TESTS=group_level` (uniform +mode=2) |
-| Accepted throughput, uniform random, progressive | at least 75% | 50.6% (missed; 43.2% with wormhole switching) | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput, group shift, UGAL-L | at least 40% | 11.2% (missed; 16.2% with wormhole switching and remote groups that did not route by the mode) | `make test TESTS=group_level` (shift +mode=2) |
-| Accepted throughput, group shift, minimal routing | at most 12.5% | 7.9% | `make test TESTS=group_level` (shift +mode=0) |
+| Accepted throughput, uniform random, minimal routing | at least 75% | 75.8% | `make test TESTS=group_level` (uniform +mode=0) |
+| Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 47.1% (94% of the bound) | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 77.1% at the operating point (threshold 32), 73.2% at threshold 0 | `make test TESTS=group_level` (uniform +mode=2) |
+| Accepted throughput, uniform random, progressive | at least 75% | 76.3% at the operating point | `make test TESTS=group_level` (uniform +mode=3) |
+| Accepted throughput, group shift, UGAL-L | at least 40% | 32.3% at the operating point (missed; 39.7% at threshold 0) | `make test TESTS=group_level` (shift +mode=2) |
+| Accepted throughput, group shift, minimal routing | at most 12.5% | 6.4% | `make test TESTS=group_level` (shift +mode=0) |
 | Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.815 flits per port per cycle (0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
 | Accepted throughput of one router, one VC per class | none for one router (reported) | 0.715 flits per port per cycle (0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
@@ -96,10 +96,9 @@ test of the synthesized eight-port node in Icarus Verilog, a release check like 
 Each line is a target missed or not measured, a failing test kept in the suite, or a weakness found while
 testing or reading the RTL, with its reason.
 
-- Accepted throughput misses its targets in the group: uniform random reaches 66.6% (minimal), 50.8% (UGAL-L) and 50.6% (progressive) against 75%, and group shift under UGAL-L 11.2% against 40%. This follows the wormhole build, whose allocator was tuned five ways, and the cut-through rebuild. UGAL-L and progressive accept less than minimal routing, so their decisions divert too much traffic, which has not been traced. The runs are listed in `dv/expected_fail.txt`.
+- Group shift under UGAL-L reaches 32.3% at the operating point against 40%, and 39.7% with a threshold of 0, where uniform traffic under UGAL-L falls to 73.2%. The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`.
 - group_level quiet failed because the congestion estimator loads its broadcast copy and progressive table in the first cycle of the idle window, two cycles after the last sleep request rises. The specification now states that settling, and the scenario watches the estimator's loads from two edges after the last handshake change. It also gained a phase with an endpoint's injection credits held in its terminal input. The run has not been repeated since these changes, so it stays in `dv/expected_fail.txt`.
 - group_level linkreset failed with 8 of 169 timeouts unaccounted for. Two causes were found by reading the RTL and the link models: the link guard did not count a packet whose last flit sat in the output port's transmit register as link-up fell (fixed, `make test TESTS=link_guard`), and the testbench judged which packets a node was sending one edge before the node sees link-up fall. The run has not been repeated since these changes, so it stays in `dv/expected_fail.txt`.
-- group_level twostall fails because in one of its three rounds a target table does not fill while its memory stalls, so the case of two routers with full target tables and responses queued behind requests (design review C3) is covered only by the allocator test. The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
@@ -110,7 +109,7 @@ testing or reading the RTL, with its reason.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
-- A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link.
+- A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
 - make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
@@ -129,3 +128,5 @@ testing or reading the RTL, with its reason.
 - The phase of group_level loopback that writes one line through terminal 15 and the node ID has not been run in the group yet. The reference's expectation for it was checked alone: one line gives exactly the later write, the old model took either write or the old value, and a copy planted with two lines fails on the correct memory.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
+- The endpoint figures of the timing table predate the set-aside FIFO and the held target writes (two searches of 512 signatures, exact line compares over the target table, four held slots), and cj_endpoint has not been synthesized since.
+- How often a write is set aside for a fold collision alone is not measured. The 0.78% in the specification is computed for uniformly distributed lines.
