@@ -12,7 +12,8 @@ module cj_column_buffer #(
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  cj_pkg::xbar_grant_t                grant_i,
-    input  logic                [SeqWidth-1:0] grant_seq_i,
+    output logic                               staged_head_o,
+    input  logic                [SeqWidth-1:0] staged_seq_i,
     input  cj_pkg::flit_t       [RowPorts-1:0] row_flit_i,
     input  logic                [SeqWidth-1:0] drain_seq_i,
     input  logic                               open_i,
@@ -38,7 +39,6 @@ module cj_column_buffer #(
   logic                        head_grant;
   logic                        stage1_valid_q;
   logic   [      RowPorts-1:0] stage1_select_q;
-  logic   [      SeqWidth-1:0] stage1_seq_q;
   logic                        stage1_head_q;
   logic                        stage2_valid_q;
   logic   [      RowPorts-1:0] stage2_select_q;
@@ -69,7 +69,8 @@ module cj_column_buffer #(
       .clk_o    (gated_clk)
   );
 
-  // Grant delay to the row bus cycle
+  // Grant delay to the row bus cycle. A head is numbered in the first stage, not at its grant,
+  // because the grant settles late behind the bank-avoid flags of the input ports.
   always_ff @(posedge gated_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q <= 1'b0;
@@ -83,15 +84,16 @@ module cj_column_buffer #(
   always_ff @(posedge gated_clk) begin
     if (grant) begin
       stage1_select_q <= RowPorts'(1) << grant_i.offset;
-      stage1_seq_q    <= grant_seq_i;
       stage1_head_q   <= grant_i.head;
     end
     if (stage1_valid_q) begin
       stage2_select_q <= stage1_select_q;
-      stage2_seq_q    <= stage1_seq_q;
+      stage2_seq_q    <= staged_seq_i;
       stage2_head_q   <= stage1_head_q;
     end
   end
+
+  assign staged_head_o = stage1_valid_q && stage1_head_q;
 
   // Reservations, a whole packet at its head
   always_ff @(posedge gated_clk or negedge rst_ni) begin

@@ -1,8 +1,9 @@
 // One crossbar output with its column of buffers.
-// Each head grant to this output takes the next packet sequence number, several of one cycle in
-// row order, and the number travels with the head into its column buffer. The output sends the
-// head carrying the drain number and then stays on that row until the packet's tail, idling when
-// the next body flit has not reached the column yet, so packets never interleave on the link.
+// Each head granted to this output takes the next packet sequence number a cycle after its
+// grant, several of one cycle in row order, and the number travels with the head into its column
+// buffer. The output sends the head carrying the drain number and then stays on that row until
+// the packet's tail, idling when the next body flit has not reached the column yet, so packets
+// never interleave on the link.
 module cj_xbar_output #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -27,6 +28,7 @@ module cj_xbar_output #(
   logic          [      NumRows-1:0]               row_pending;
   logic          [      NumRows-1:0]               row_match;
   logic          [      NumRows-1:0]               row_pop;
+  logic          [      NumRows-1:0]               row_staged_head;
   logic          [      NumRows-1:0][SeqWidth-1:0] row_seq;
   cj_pkg::flit_t [      NumRows-1:0]               row_head;
   logic          [     SeqWidth-1:0]               next_seq_q;
@@ -41,7 +43,7 @@ module cj_xbar_output #(
     head_count = '0;
     for (int r = 0; r < NumRows; r++) begin
       row_seq[r] = next_seq_q + SeqWidth'(head_count);
-      head_count = head_count + RowCountWidth'(grant_i[r].valid && grant_i[r].head);
+      head_count = head_count + RowCountWidth'(row_staged_head[r]);
     end
   end
 
@@ -87,20 +89,21 @@ module cj_xbar_output #(
         .Cfg     (Cfg),
         .SeqWidth(SeqWidth)
     ) u_buffer (
-        .clk_i      (column_clk_i),
-        .rst_ni     (rst_ni),
-        .grant_i    (grant_i[r]),
-        .grant_seq_i(row_seq[r]),
-        .row_flit_i (row_flit_i[r*RowPorts+:RowPorts]),
-        .drain_seq_i(drain_seq_q),
-        .open_i     (open_q),
-        .open_here_i(open_row_q[r]),
-        .pop_i      (row_pop[r]),
-        .free_o     (col_free_o[r]),
-        .pending_o  (row_pending[r]),
-        .match_o    (row_match[r]),
-        .head_flit_o(row_head[r]),
-        .active_o   (row_active[r])
+        .clk_i        (column_clk_i),
+        .rst_ni       (rst_ni),
+        .grant_i      (grant_i[r]),
+        .staged_head_o(row_staged_head[r]),
+        .staged_seq_i (row_seq[r]),
+        .row_flit_i   (row_flit_i[r*RowPorts+:RowPorts]),
+        .drain_seq_i  (drain_seq_q),
+        .open_i       (open_q),
+        .open_here_i  (open_row_q[r]),
+        .pop_i        (row_pop[r]),
+        .free_o       (col_free_o[r]),
+        .pending_o    (row_pending[r]),
+        .match_o      (row_match[r]),
+        .head_flit_o  (row_head[r]),
+        .active_o     (row_active[r])
     );
   end
 
