@@ -3,13 +3,14 @@
 import os
 import re
 import sys
-from collections import OrderedDict
+from collections import OrderedDict, defaultdict
 from pathlib import Path
 
-SECTIONS = ("repair", "unclocked", "wns", "tns", "counts", "kinds", "paths", "through", "end")
+SECTIONS = ("repair", "unclocked", "wns", "tns", "counts", "kinds", "paths", "slews", "through", "end")
 SHOWN_PAIRS = 20
 SHOWN_KINDS = 30
 SHOWN_JOINS = 10
+SHOWN_CELLS = 8
 SLEW_LIMIT = 320
 
 
@@ -173,6 +174,78 @@ def join_lines(out):
     return lines
 
 
+def buffer_transition(out):
+    """Output slew of BUFx2 against its load, at the smallest input slew of its table.
+
+    A child's model drives its outputs with this arc from a pin that nothing drives, so this is the
+    slew that the parent's repair saw on a net leaving the child."""
+    library = next(iter(sorted((out / "lib").glob("*_INVBUF_*.lib"))), None)
+    if library is None:
+        fail(f"no INVBUF Liberty file in {out / 'lib'}")
+    text = library.read_text()
+    cell = text[text.index("cell (BUFx2_ASAP7_75t_R)"):]
+    cell = cell[:cell.index("\n  cell (")] if "\n  cell (" in cell else cell
+    tables = []
+    for kind in ("rise_transition", "fall_transition"):
+        m = re.search(kind + r'\s*\([^)]*\)\s*\{\s*index_1 \("[^"]*"\);\s*index_2 \("([^"]*)"\);\s*values \(\s*\\?\s*"([^"]*)"',
+                      cell)
+        if not m:
+            fail(f"no {kind} table for BUFx2 in {library}")
+        loads = [float(x) for x in m.group(1).split(",")]
+        slews = [float(x) for x in m.group(2).split(",")]
+        tables.append((loads, slews))
+
+    def transition(load):
+        worst = 0.0
+        for loads, slews in tables:
+            i = max(1, min(len(loads) - 1, next((k for k, x in enumerate(loads) if x >= load), len(loads) - 1)))
+            fraction = (load - loads[i - 1]) / (loads[i] - loads[i - 1])
+            worst = max(worst, slews[i - 1] + fraction * (slews[i] - slews[i - 1]))
+        return worst
+    return transition
+
+
+def slew_lines(out, lines, violations):
+    """Max-slew violations of the joined netlist by driver, split by whether the net leaves the driver's
+    module and whether the BUFx2 of the parent's model would drive the same load within the limit."""
+    transition = buffer_transition(out)
+    nets = []
+    for line in lines:
+        if not line.strip():
+            continue
+        fields = line.split()
+        if fields[0] == "unresolved":
+            fail(f"OpenSTA found no driver for the violating pin {fields[1]}")
+        if len(fields) != 8:
+            fail(f"unparsed slew line: {line.strip()}")
+        slew, pins, loads, load, leaves, upstream, cell, driver = fields
+        nets.append((float(slew), int(pins), int(loads), float(load), leaves == "1", upstream == "1", cell,
+                     driver))
+    total = sum(net[1] for net in nets)
+    if total != violations:
+        fail(f"the slew trace lists {total} violating pins, OpenSTA counts {violations}")
+    result = [f"{total} pins over the {SLEW_LIMIT} ps max slew in the joined netlist, on {len(nets)} nets"]
+    groups = (("driven from a pin that violates too", lambda net: net[5]),
+              ("leave the driver's module, BUFx2 at their load within the limit",
+               lambda net: not net[5] and net[4] and transition(net[3]) <= SLEW_LIMIT),
+              ("leave the driver's module, BUFx2 at their load over the limit",
+               lambda net: not net[5] and net[4] and transition(net[3]) > SLEW_LIMIT),
+              ("stay inside the driver's module", lambda net: not net[5] and not net[4]))
+    for name, test in groups:
+        chosen = [net for net in nets if test(net)]
+        cells = defaultdict(int)
+        for net in chosen:
+            cells[net[6]] += net[1]
+        shown = ", ".join(f"{cell} {count}" for cell, count in sorted(cells.items(), key=lambda item: -item[1])
+                          [:SHOWN_CELLS])
+        result.append(f"  {len(chosen)} nets ({sum(net[1] for net in chosen)} pins) {name}"
+                      + (f"; pins by driver cell: {shown}" if chosen else ""))
+        for slew, pins, loads, load, _, _, cell, driver in sorted(chosen, reverse=True)[:SHOWN_JOINS // 2]:
+            result.append(f"    {slew:7.0f} ps {pins:5d} pins {loads:5d} loads {load:7.1f} fF "
+                          f"(BUFx2 {transition(load):4.0f} ps)  {cell} {driver}")
+    return result
+
+
 def write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs):
     text = [f"# {top} at 2,604 ps, slow corner", "",
             f"WNS {wns:.0f} ps, TNS {tns:.0f} ps, {failing} of {endpoints} endpoints failing, "
@@ -252,6 +325,7 @@ def main(out):
                      f"({'/'.join(filter(None, worst['start'][1:]))} -> {'/'.join(filter(None, worst['end'][1:]))})")
     print("\n" + "\n".join(lines))
     print("\n" + "\n".join(join_lines(out)))
+    print("\n" + "\n".join(slew_lines(out, found["slews"], repair["slew_violations"][1])))
     write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs)
 
     through = []

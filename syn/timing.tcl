@@ -112,6 +112,90 @@ dict for {bus ports} $buses {
     }
   }
 }
+
+# Max-slew violations by the pin that drives them: its worst slew, the violating pins, its leaf loads
+# and their capacitance, whether the net leaves the driver's module instance, whether an input of the
+# driver violates too, the driver's cell and the driver. Output ports load 3.9 fF as in the SDC.
+sta::redirect_string_begin
+report_check_types -max_slew -violators -max_count 100000000 -no_line_splits
+set text [sta::redirect_string_end]
+set drivers [dict create]
+set violators [dict create]
+set unresolved {}
+foreach line [split $text "\n"] {
+  if {![regexp {^\s*(\S+)\s+[0-9.]+\s+([0-9.]+)\s+-[0-9.]+\s+\(VIOLATED\)} $line -> name slew]} {
+    continue
+  }
+  set pin [get_pins -quiet $name]
+  if {$pin eq ""} {
+    set pin [get_ports -quiet $name]
+  }
+  dict set violators $name 1
+  set driver ""
+  if {$pin ne ""} {
+    set driver [lindex [sta::net_driver_pins [get_nets -quiet -of_objects $pin]] 0]
+  }
+  if {$driver eq ""} {
+    lappend unresolved $name
+    continue
+  }
+  set key [get_full_name $driver]
+  if {[dict exists $drivers $key]} {
+    lassign [dict get $drivers $key] driver worst count
+    dict set drivers $key [list $driver [expr {max($worst, $slew)}] [incr count]]
+  } else {
+    dict set drivers $key [list $driver $slew 1]
+  }
+}
+set capacitance [dict create]
+set file [open $report a]
+puts $file "== slews"
+dict for {name entry} $drivers {
+  lassign $entry driver slew count
+  set upstream 0
+  if {[get_property $driver is_port]} {
+    set scope ""
+    set cell port
+  } else {
+    set instance [get_cells -of_objects $driver]
+    set scope [file dirname [get_full_name $instance]]
+    set scope [expr {$scope eq "." ? "" : "$scope/"}]
+    set cell [get_property $instance ref_name]
+    foreach input [get_pins -of_objects $instance -filter "direction == input"] {
+      if {[dict exists $violators [get_full_name $input]]} {
+        set upstream 1
+      }
+    }
+  }
+  set loads 0
+  set load 0.0
+  set leaves 0
+  foreach pin [get_fanout -from $driver -flat -pin_levels 1] {
+    if {$pin eq $driver} {
+      continue
+    }
+    incr loads
+    if {[get_property $pin is_port]} {
+      set load [expr {$load + 3.9}]
+      set leaves [expr {$leaves || $scope ne ""}]
+      continue
+    }
+    if {[string first $scope [get_full_name $pin]] != 0} {
+      set leaves 1
+    }
+    set lib_pin [get_property [get_cells -of_objects $pin] ref_name]/[get_property $pin lib_pin_name]
+    if {![dict exists $capacitance $lib_pin]} {
+      dict set capacitance $lib_pin [get_property [get_lib_pins $lib_pin] capacitance]
+    }
+    set load [expr {$load + [dict get $capacitance $lib_pin]}]
+  }
+  puts $file [format "%.0f %d %d %.2f %d %d %s %s" $slew $count $loads $load $leaves $upstream $cell $name]
+}
+foreach name $unresolved {
+  puts $file "unresolved $name"
+}
+close $file
+
 set file [open $report a]
 puts $file "== through"
 dict for {pair slack} $through {
