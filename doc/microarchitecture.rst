@@ -344,9 +344,12 @@ The crossbar is an 8 x 8 array of 4x4 subswitches. Row r holds inputs 4r to 4r +
 to 4c + 3. An input drives its row bus in cycle 7 and the flit is written into the column buffer of (row,
 output), which holds ``column_depth`` (8) flits. Row bus and column registers load only with a flit.
 
-A head grant reserves column slots for its whole packet (``length``) and takes the output's next packet
-number, several head grants of one cycle numbered in row order. A body grant carries the next flit of the
-packet in progress from that row and reserves nothing. ``col_free`` is high while the column has room for a
+A head grant reserves column slots for its whole packet (``length``). In the next cycle, while the grant
+sits in the first stage of its column buffer, the head takes the output's next packet number, several heads
+of one cycle numbered in row order. The flit reaches the column buffer one cycle after that, so the number
+is ready when it is written. We number from the registered grant because the grant itself settles late in
+cycle 5, behind the bank-avoid flags that the input ports form from the flit on the receive pins. A body
+grant carries the next flit of the packet in progress from that row and reserves nothing. ``col_free`` is high while the column has room for a
 3-flit packet (at most 5 of 8 slots reserved), read from registers. ``pending_o`` is high while any slot
 for the output is reserved, which covers every flit in the crossbar.
 
@@ -772,9 +775,13 @@ combinational path, with its worst slack. ``syn/summary.py`` prints the repair c
 negative slack, the failing endpoints, the 30 worst kinds with the modules where their worst paths start and
 end, and those kinds grouped by start and end module with the pins of the worst path. It also lists the
 nets in every parent that join child instances, with their fanout and worst slew before and after the
-parent's repair. It writes the kinds and groups as a table to ``summary.md`` in the build folder. It fails
-when the report, a section, a count or the list of joining nets is missing, when a path cannot be parsed or
-when OpenSTA reported an error.
+parent's repair. For the max-slew violations of the joined netlist it finds the pin that drives each
+violating net, its leaf loads and their capacitance, and sorts the nets into those driven from a pin that
+violates too, those that leave the driver's module and would be within the limit if a BUFx2 drove them (as
+the parent's repair assumed), those that would not, and those that stay inside one module. It writes the
+kinds and groups as a table to ``summary.md`` in the build folder. It fails
+when the report, a section, a count or the list of joining nets is missing, when a path cannot be parsed,
+when the slew trace does not account for every violating pin or when OpenSTA reported an error.
 
 Every step writes its wall time and peak memory to ``times.txt`` in the build folder, and
 ``repair_modules.txt`` gives each module's cells, area, violations, run time and memory.
@@ -918,35 +925,54 @@ per-module flow. The figures are sums over the module runs, each module counted 
 ==========================  ===================  ===================
 Figure                      From Yosys           After repair
 ==========================  ===================  ===================
-cells                       4,220,556            4,875,237
-area (cells and macros)     755,810 µm²          829,595 µm²
-max slew violations         22,014               59 in the module runs, 4,432 in the joined netlist
+cells                       4,217,612            4,871,365
+area (cells and macros)     755,159 µm²          828,896 µm²
+max slew violations         22,014               59 in the module runs, 4,432 (RTL before) in the joined netlist
 max capacitance violations  93                   0
 ==========================  ===================  ===================
 
-The 59 slew violations left by the module runs are all in the top module of cj_router and have not been
-traced. In the joined netlist OpenSTA counts 4,432, because each child enters its parent's repair with the
-drive of a BUFx2 and its real output drive differs. On a machine shared with a CI run, mapping took 13
-minutes, the repairs 34 minutes (cj_crossbar and cj_vc_alloc about half an hour each, because every row-bus
-bit fans out to 32 column buffers) and the OpenSTA step 16 minutes at a peak of 16.4 GB (about 3.4 KB per
-cell), so that step runs under ``SYN_LOCK``.
+Numbering the heads from the first column-buffer stage saved 2,944 cells from Yosys and 3,872 after repair
+against the RTL before (4,220,556 and 4,875,237). On a machine shared with a CI run, mapping the whole router from an empty
+cache took 4 minutes, the repairs 41 minutes (cj_crossbar and cj_vc_alloc about half an hour each, because
+every row-bus bit fans out to 32 column buffers) and the OpenSTA step 16 minutes at a peak of 16.4 GB (about
+3.4 KB per cell), so that step runs under ``SYN_LOCK``. With the cache filled, the change to the column
+buffers mapped and repaired again only cj_column_buffer, cj_xbar_output, cj_crossbar and cj_router.
 
-The router misses the clock by 79 ps. The total is -4,925 ps, and 150 of 769,812 endpoints fail, all in
-two kinds: the sequence numbers of the crossbar outputs (-79 ps, 89 endpoints) and the first stage of the
-column buffers (-49 ps, 61). Both worst paths start at ``rx_flit_i``, which the SDC gives 1,042 ps outside
-the block, pass the bank-avoid flag that the input port forms for the bellow from the flit on the pins, and
-reach the sequence registers through the switch grant. The next kinds are
-``wake_event_o`` (+47 ps, from the re-evaluation table of cj_ugal through the head report and the busy flag)
-and the pool counts of the credit managers (+105 ps, from the link guard's state). Fixing the two failing
-kinds means taking the avoid decision from the receive register, which costs a cycle on the progressive hop
-that is already at the 10-cycle limit, or removing about 80 ps between the avoid flag and the crossbar's
-sequence numbers.
+The current RTL has not been timed whole. Its run mapped and repaired the four changed modules, and its OpenSTA step then waited for the memory lock past the time we had. In ``cj_syn_switch`` (see `Allocation timing`_), which holds the failing paths with one row of real input ports, the packet numbers went from +34 ps to +1,680 ps and no endpoint fails.
 
-The RTL before this round of timing changes gave -319 ps and -75,483 ps, with 1,343 of 768,212 endpoints
-failing in 13 kinds: ``wake_event_o`` (-319 ps), the epoch counts and stale flags of the input ports (-175 ps
-and -72 ps), the registers of the switch input picks (-78 to -89 ps) and the same two crossbar kinds (-91 ps
-and -60 ps). The changes described under `Allocation timing`_, `Output side timing`_ and the input port
-removed all but the crossbar kinds.
+Before the change the router missed the clock by 79 ps. The total was -4,925 ps, and 150 of 769,812
+endpoints failed, all in two kinds: the sequence numbers of the crossbar outputs (``next_seq_q``, -79 ps,
+89 endpoints) and the sequence numbers in the first stage of the column buffers (-49 ps, 61). Both worst
+paths started at ``rx_flit_i``, which the SDC gives 1,042 ps outside the block, passed the bank-avoid flag
+that the input port forms for the bellow from the flit on the pins, and reached the sequence registers
+through the switch grant. Taking the avoid decision from the receive register instead would cost a cycle
+on the progressive hop, which is already at the 10-cycle limit. We number the heads a cycle after their
+grant instead (see `Crossbar`_), which costs no cycle because the flit reaches its column buffer two cycles
+after the grant. The next kinds in that run were ``wake_event_o`` (+47 ps, from the re-evaluation table of
+cj_ugal through the head report and the busy flag) and the pool counts of the credit managers (+105 ps,
+from the link guard's state).
+
+The RTL before the round of timing changes ahead of that gave -319 ps and -75,483 ps, with 1,343 of
+768,212 endpoints failing in 13 kinds: ``wake_event_o`` (-319 ps), the epoch counts and stale flags of the
+input ports (-175 ps and -72 ps), the registers of the switch input picks (-78 to -89 ps) and the same two
+crossbar kinds (-91 ps and -60 ps). The changes described under `Allocation timing`_, `Output side timing`_
+and the input port removed all but the crossbar kinds.
+
+Slew violations
+'''''''''''''''
+
+The 59 violations left by the module runs are all in the run of cj_router's top module, and all on nets of
+the re-evaluation table. cj_ugal drives ``table_o`` into the ``reeval_i`` pins of all 32 input ports, and
+``repair_design`` leaves every one of those 712 nets as it is: the join list of that run shows each with its
+32 loads and the same slew before and after the repair. Bits 640 to 703 load the most (about 3.5 fF per
+input port that reads them, 80 fF in all), and 59 of them stay between 324 and 572 ps against the 320 ps
+limit. That slew is computed with the BUFx2 that the model of cj_ugal drives with, so these 59 are not an
+artifact of the model but nets that the pre-placement repair does not buffer. Why it leaves this bus alone
+while it buffers other nets between children in the same run has not been traced. The table feeds the
+re-evaluation, whose paths keep more than a nanosecond of slack (see `Timing across units`_), and the
+joined netlist is timed with the slews as they are.
+
+In the joined netlist OpenSTA counted 4,432 violations on the RTL before, because each child enters its parent's repair with the drive of a BUFx2 and its real output drive differs. The report of ``make synth`` now traces each violating net to its driver and sorts the nets by cause, but that trace has not been run on the whole router.
 
 cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
 300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
@@ -1124,17 +1150,25 @@ ready bits to draw to counters (worst flop)   cj_syn_alloc           +118 ps    
 
 In ``cj_syn_switch`` every failing endpoint starts at the receive pins and runs through the bank-avoid
 flags of the bellow. Before these changes 80 of 60,437 endpoints failed (worst -70 ps), after them 40
-(worst -14 ps):
+(worst -14 ps). The last column is the current RTL, with the path hint below and the packet numbers taken
+from the first column-buffer stage (see `Crossbar`_). None of its 59,866 endpoints fails, and the worst is
++113 ps on the pool counts of the credit manager, behind the link guard's state:
 
-=========================================================================  ==========  ==========
-Path in cj_syn_switch                                                      Before      After
-=========================================================================  ==========  ==========
-avoid flags, tail in progress, path hint, switch input pick registers      -70 ps      -14 ps
-avoid flags, crossbar grant, packet numbers of cj_xbar_output              -63 ps      +34 ps
-avoid flags, switch grant, epoch count of the input port                   +8 ps       +196 ps
+=========================================================================  ==========  ==========  ==========
+Path in cj_syn_switch                                                      Before      After       Current
+=========================================================================  ==========  ==========  ==========
+avoid flags, tail in progress, path hint, switch input pick registers      -70 ps      -14 ps      +355 ps
+avoid flags, crossbar grant, packet numbers of cj_xbar_output              -63 ps      +34 ps      +1,680 ps
+avoid flags, crossbar grant, column reservation count                                              +389 ps
+avoid flags, crossbar grant, first column-buffer stage                                             +570 ps
+avoid flags, switch grant, epoch count of the input port                   +8 ps       +196 ps     +483 ps
 VC output pick, draw, credit manager enable, output clock gate             +119 ps     +882 ps
 ``cand_i``, ``request_port_o``, busy flag, idle timer                      +1,060 ps   +1,065 ps
-=========================================================================  ==========  ==========
+=========================================================================  ==========  ==========  ==========
+
+In the current column the packet numbers no longer wait for the grant. They start at the registered
+grant, so that row gives the slack of ``next_seq_q`` from its own flops. The two rows without an earlier
+figure were not among the listed paths before, and the last two rows were not queried on the current slice.
 
 The -14 ps of the first path came from the path hint that the picks read (``path_open``), which waited
 for the avoid flag of the body flit in progress. The hint now assumes that a tail that is present leaves,
@@ -1143,7 +1177,8 @@ pick repeats every cycle that the bellow keeps avoiding the tail's bank, which l
 receives a write to that bank every cycle, so a second head of the same row for an idle output can wait
 until the tail leaves or until it turns urgent after 15 cycles. Data and order are not affected. In
 cj_switch_alloc alone the logic from the avoid flags to the pick registers went from 1,240 ps to 855 ps
-with it (an OpenSTA query on the repaired netlist), but the slice has not been run again.
+with it (an OpenSTA query on the repaired netlist), and in the slice the pick registers went from -14 ps
+to +355 ps.
 ``request_port_o`` misses its unit budget but has more than a nanosecond to spare between the input lists
 and the idle timer, so it was left as it is.
 
