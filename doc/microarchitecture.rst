@@ -349,9 +349,9 @@ sits in the first stage of its column buffer, the head takes the output's next p
 of one cycle numbered in row order. The flit reaches the column buffer one cycle after that, so the number
 is ready when it is written. We number from the registered grant because the grant itself settles late in
 cycle 5, behind the bank-avoid flags that the input ports form from the flit on the receive pins. A body
-grant carries the next flit of the packet in progress from that row and reserves nothing. ``col_free`` is high while the column has room for a
-3-flit packet (at most 5 of 8 slots reserved), read from registers. ``pending_o`` is high while any slot
-for the output is reserved, which covers every flit in the crossbar.
+grant carries the next flit of the packet in progress from that row and reserves nothing. ``col_free`` is
+high while the column has room for a 3-flit packet (at most 5 of 8 slots reserved), read from registers.
+``pending_o`` is high while any slot for the output is reserved, which covers every flit in the crossbar.
 
 The output sends the head whose number is next and then only flits of that row until the tail. When the
 next flit of the open packet has not reached its column, the output idles for that cycle. It never sends
@@ -932,13 +932,17 @@ max capacitance violations  93                   0
 ==========================  ===================  ===================
 
 Numbering the heads from the first column-buffer stage saved 2,944 cells from Yosys and 3,872 after repair
-against the RTL before (4,220,556 and 4,875,237). On a machine shared with a CI run, mapping the whole router from an empty
-cache took 4 minutes, the repairs 41 minutes (cj_crossbar and cj_vc_alloc about half an hour each, because
-every row-bus bit fans out to 32 column buffers) and the OpenSTA step 16 minutes at a peak of 16.4 GB (about
-3.4 KB per cell), so that step runs under ``SYN_LOCK``. With the cache filled, the change to the column
-buffers mapped and repaired again only cj_column_buffer, cj_xbar_output, cj_crossbar and cj_router.
+against the RTL before (4,220,556 and 4,875,237). On a machine shared with a CI run, mapping the whole
+router from an empty cache took 4 minutes, the repairs 41 minutes (cj_crossbar and cj_vc_alloc about half an
+hour each, because every row-bus bit fans out to 32 column buffers) and the OpenSTA step 16 minutes at a
+peak of 16.4 GB (about 3.4 KB per cell), so that step runs under ``SYN_LOCK``. With the cache filled, the
+change to the column buffers mapped and repaired again only cj_column_buffer, cj_xbar_output, cj_crossbar
+and cj_router.
 
-The current RTL has not been timed whole. Its run mapped and repaired the four changed modules, and its OpenSTA step then waited for the memory lock past the time we had. In ``cj_syn_switch`` (see `Allocation timing`_), which holds the failing paths with one row of real input ports, the packet numbers went from +34 ps to +1,680 ps and no endpoint fails.
+The current RTL has not been timed whole. Its run mapped and repaired the four changed modules, and its
+OpenSTA step then waited for the memory lock past the time we had. In ``cj_syn_switch`` (see `Allocation
+timing`_), which holds the failing paths with one row of real input ports, the packet numbers went from +34
+ps to +1,680 ps and no endpoint fails.
 
 Before the change the router missed the clock by 79 ps. The total was -4,925 ps, and 150 of 769,812
 endpoints failed, all in two kinds: the sequence numbers of the crossbar outputs (``next_seq_q``, -79 ps,
@@ -972,7 +976,10 @@ while it buffers other nets between children in the same run has not been traced
 re-evaluation, whose paths keep more than a nanosecond of slack (see `Timing across units`_), and the
 joined netlist is timed with the slews as they are.
 
-In the joined netlist OpenSTA counted 4,432 violations on the RTL before, because each child enters its parent's repair with the drive of a BUFx2 and its real output drive differs. The report of ``make synth`` now traces each violating net to its driver and sorts the nets by cause, but that trace has not been run on the whole router.
+In the joined netlist OpenSTA counted 4,432 violations on the RTL before, because each child enters its
+parent's repair with the drive of a BUFx2 and its real output drive differs. The report of ``make synth``
+now traces each violating net to its driver and sorts the nets by cause, but that trace has not been run on
+the whole router.
 
 cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
 300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
