@@ -971,10 +971,12 @@ the re-evaluation table. cj_ugal drives ``table_o`` into the ``reeval_i`` pins o
 32 loads and the same slew before and after the repair. Bits 640 to 703 load the most (about 3.5 fF per
 input port that reads them, 80 fF in all), and 59 of them stay between 324 and 572 ps against the 320 ps
 limit. That slew is computed with the BUFx2 that the model of cj_ugal drives with, so these 59 are not an
-artifact of the model but nets that the pre-placement repair does not buffer. Why it leaves this bus alone
+artifact of the model but nets that the pre-placement repair does not buffer. Running the steps of
+``syn/repair.tcl`` again on the mapped top module with a second, plain ``repair_design`` after the first
+gave the same 59 violations, and the second pass inserted no buffer. Why the repair leaves this bus alone
 while it buffers other nets between children in the same run has not been traced. The table feeds the
-re-evaluation, whose paths keep more than a nanosecond of slack (see `Timing across units`_), and the
-joined netlist is timed with the slews as they are.
+re-evaluation, whose paths keep more than a nanosecond of slack (see `Timing across units`_), and the joined
+netlist is timed with the slews as they are.
 
 In the joined netlist OpenSTA counted 4,432 violations on the RTL before, because each child enters its
 parent's repair with the drive of a BUFx2 and its real output drive differs. The report of ``make synth``
