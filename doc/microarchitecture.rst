@@ -927,7 +927,7 @@ Figure                      From Yosys           After repair
 ==========================  ===================  ===================
 cells                       4,217,612            4,871,365
 area (cells and macros)     755,159 µm²          828,896 µm²
-max slew violations         22,014               59 in the module runs, 4,432 (RTL before) in the joined netlist
+max slew violations         22,014               59 in the module runs, 4,432 in the joined netlist
 max capacitance violations  93                   0
 ==========================  ===================  ===================
 
@@ -939,10 +939,28 @@ peak of 16.4 GB (about 3.4 KB per cell), so that step runs under ``SYN_LOCK``. W
 change to the column buffers mapped and repaired again only cj_column_buffer, cj_xbar_output, cj_crossbar
 and cj_router.
 
-The current RTL has not been timed whole. Its run mapped and repaired the four changed modules, and its
-OpenSTA step then waited for the memory lock past the time we had. In ``cj_syn_switch`` (see `Allocation
-timing`_), which holds the failing paths with one row of real input ports, the packet numbers went from +34
-ps to +1,680 ps and no endpoint fails.
+The router meets the clock at the slow corner. None of its 768,532 endpoints fails, and the worst kinds are
+the ones that came next before the change. The paths from the receive pins through the bank-avoid flags and
+the grant now end at flops that the grant only loads or counts:
+
+========================================================  ==========  ==========
+Endpoint kind                                             Before      After
+========================================================  ==========  ==========
+``next_seq_q`` of the crossbar outputs                    -79 ps      +1,680 ps
+sequence numbers in the first column-buffer stage         -49 ps      removed
+``wake_event_o``                                          +47 ps      +47 ps
+pool counts of the credit managers                        +105 ps     +105 ps
+column reservation counts (``reserved_q``)                            +269 ps
+registers of the switch input picks                                   +276 ps
+epoch counts of the input ports                                       +386 ps
+first column-buffer stage (``stage1_select_q``)                       +449 ps
+========================================================  ==========  ==========
+
+The before figures are the ones recorded for the run on the RTL before the change, which named only the
+first four kinds. The path to ``next_seq_q`` now starts at the flops of the first column-buffer stage and
+passes only the adder over the eight rows, so most of the cycle is left. These figures were read from the
+counts and kinds of the OpenSTA report, because its slew trace and the summary had not finished when they
+were taken.
 
 Before the change the router missed the clock by 79 ps. The total was -4,925 ps, and 150 of 769,812
 endpoints failed, all in two kinds: the sequence numbers of the crossbar outputs (``next_seq_q``, -79 ps,
@@ -978,10 +996,10 @@ while it buffers other nets between children in the same run has not been traced
 re-evaluation, whose paths keep more than a nanosecond of slack (see `Timing across units`_), and the joined
 netlist is timed with the slews as they are.
 
-In the joined netlist OpenSTA counted 4,432 violations on the RTL before, because each child enters its
+In the joined netlist OpenSTA counts 4,432 violations, as on the RTL before, because each child enters its
 parent's repair with the drive of a BUFx2 and its real output drive differs. The report of ``make synth``
-now traces each violating net to its driver and sorts the nets by cause, but that trace has not been run on
-the whole router.
+now traces each violating net to its driver and sorts the nets by cause, but on the whole router that trace
+had not finished when these figures were taken.
 
 cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
 300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA

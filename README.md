@@ -69,7 +69,7 @@ models of the endpoint ordering protocol) run outside CI.
 | Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.815 flits per port per cycle (0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
 | Accepted throughput of one router, one VC per class | none for one router (reported) | 0.715 flits per port per cycle (0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
-| Setup slack, whole cj_router (4,217,612 cells from Yosys, 4,871,365 after repair_design of every module) | no negative slack at 2,604 ps | not timed whole on this RTL (see known issues). The RTL before the column buffers numbered heads a cycle after the grant missed by 79 ps: 150 of 769,812 endpoints failed (total -4,925 ps), all in the crossbar's sequence registers behind the receive pins, the bank-avoid flag and the switch grant | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
+| Setup slack, whole cj_router (4,217,612 cells from Yosys, 4,871,365 after repair_design of every module) | no negative slack at 2,604 ps | met: 0 of 768,532 endpoints fail, worst +47 ps (`wake_event_o`), then +105 ps on the credit managers' pool counts; the crossbar's packet numbers, which missed by 79 ps, now have +1,680 ps, and the receive pins through the bank-avoid flag and the grant reach the column reservations with +269 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 59,866 endpoints fail, worst +113 ps (credit manager pool counts), receive pins through the avoid flags to the switch input picks +355 ps and to the column reservations +389 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
 | Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +72 ps on the credit managers' pool counts, the clock enables at the gates +981 ps | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Setup slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met on every register and pin path, worst +58 ps (`idle_time_i` into the output port's clock enable) | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
@@ -98,9 +98,8 @@ testing or reading the RTL, with its reason.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
-- cj_router has not been timed whole since the crossbar numbers heads a cycle after their grant, because the run's OpenSTA step waited for the machine's memory lock past the time available. The RTL before missed the clock by 79 ps, all in the crossbar's sequence registers, and cj_syn_switch, which contains those paths, now meets with +113 ps.
 - cj_dfr has not been timed whole. OpenSTA needed 16.4 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 7.3 million, would need about 23 GB, more than this 24 GB machine has beside other jobs. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices, and cj_syn_inject was run before the input port's timing changes.
-- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The joined netlist showed 4,432 violations on the RTL before. `make synth` now sorts them by cause (driver's own input slew, a net that leaves its module with a load a BUFx2 could drive, one it could not, or a net inside one module), but that trace has not been run on the whole router.
+- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The joined netlist shows 4,432, which `make synth` now sorts by cause (driver's own input slew, a net that leaves its module with a load a BUFx2 could drive, one it could not, or a net inside one module), but that trace had not finished on the whole router when these figures were taken.
 - The switch allocator's path hint assumes that a tail at the front of its input leaves in that cycle. While the bellow holds that tail back (the same input receiving a write to its bank every cycle), another head of the same row picks the locked output every cycle and can wait until the tail leaves or it turns urgent after 15 cycles, instead of taking an idle output. Data and order are unaffected, and no test measures the loss.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
