@@ -992,9 +992,9 @@ limit. That slew is computed with the BUFx2 that the model of cj_ugal drives wit
 artifact of the model but nets that the pre-placement repair does not buffer. Running the steps of
 ``syn/repair.tcl`` again on the mapped top module with a second, plain ``repair_design`` after the first
 gave the same 59 violations, and the second pass inserted no buffer. Why the repair leaves this bus alone
-while it buffers other nets between children in the same run has not been traced. The table feeds the
-re-evaluation, whose paths keep more than a nanosecond of slack (see `Timing across units`_), and the joined
-netlist is timed with the slews as they are.
+while it buffers other nets between children in the same run has not been traced. The joined netlist is
+timed with these slews as they are, and they matter: the worst path of the router, to ``wake_event_o`` (+47
+ps), starts at bit 646 of the table, one of the 59 nets.
 
 In the joined netlist OpenSTA counts 4,432 violations, as on the RTL before, because each child enters its
 parent's repair with the drive of a BUFx2 and its real output drive differs. The report of ``make synth``
