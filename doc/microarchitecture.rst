@@ -958,9 +958,8 @@ first column-buffer stage (``stage1_select_q``)                       +449 ps
 
 The before figures are the ones recorded for the run on the RTL before the change, which named only the
 first four kinds. The path to ``next_seq_q`` now starts at the flops of the first column-buffer stage and
-passes only the adder over the eight rows, so most of the cycle is left. These figures were read from the
-counts and kinds of the OpenSTA report, because its slew trace and the summary had not finished when they
-were taken.
+passes only the adder over the eight rows, so most of the cycle is left. The OpenSTA step took 62 minutes at
+a peak of 16.4 GB, of which about 18 were spent waiting for the lock.
 
 Before the change the router missed the clock by 79 ps. The total was -4,925 ps, and 150 of 769,812
 endpoints failed, all in two kinds: the sequence numbers of the crossbar outputs (``next_seq_q``, -79 ps,
@@ -996,10 +995,14 @@ while it buffers other nets between children in the same run has not been traced
 timed with these slews as they are, and they matter: the worst path of the router, to ``wake_event_o`` (+47
 ps), starts at bit 646 of the table, one of the 59 nets.
 
-In the joined netlist OpenSTA counts 4,432 violations, as on the RTL before, because each child enters its
-parent's repair with the drive of a BUFx2 and its real output drive differs. The report of ``make synth``
-now traces each violating net to its driver and sorts the nets by cause, but on the whole router that trace
-had not finished when these figures were taken.
+In the joined netlist OpenSTA counts 4,432 violating pins, and the slew trace of the report puts every one
+of them on the same bus. They sit on 49 nets driven by INVx2 and INVx3 cells inside cj_ugal onto
+``table_o``, each with 69 to 116 leaf loads in the input ports (45 to 81 fF), and a BUFx2 would drive each
+of those loads over the limit as well (572 ps with the real driver against 576 ps with a BUFx2 on the worst
+net). No violation comes from the drive that the model gives a child, and none sits inside one module. The
+other ten nets of the 59 stay under 320 ps with their real driver. Buffering the table bus, in the flow or
+with a registered copy per group of input ports, is therefore all that is left to clear the slews, and it
+has not been done.
 
 cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
 300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA

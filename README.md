@@ -99,7 +99,7 @@ testing or reading the RTL, with its reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
 - cj_dfr has not been timed whole. OpenSTA needed 16.4 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 7.3 million, would need about 23 GB, more than this 24 GB machine has beside other jobs. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices, and cj_syn_inject was run before the input port's timing changes.
-- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The joined netlist shows 4,432, which `make synth` now sorts by cause (driver's own input slew, a net that leaves its module with a load a BUFx2 could drive, one it could not, or a net inside one module), but that trace had not finished on the whole router when these figures were taken.
+- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model.
 - The switch allocator's path hint assumes that a tail at the front of its input leaves in that cycle. While the bellow holds that tail back (the same input receiving a write to its bank every cycle), another head of the same row picks the locked output every cycle and can wait until the tail leaves or it turns urgent after 15 cycles, instead of taking an idle output. Data and order are unaffected, and no test measures the loss.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
