@@ -585,7 +585,8 @@ dropped without a memory access or response and counted in ``LIFETIME_DROPS``, a
 
 A write is held back while an older write to the same line is outstanding on the memory port or held at the
 endpoint, so writes to one line reach the memory in the order they arrived at the endpoint. The compare is
-exact on the 42-bit line address, so no write is held for another line. A held write takes its target-table
+exact on the line's offset in the node (address bits 31:6), so no write is held for another line, and a line
+reached through terminal 15 is the same line as through the node ID. A held write takes its target-table
 entry and moves with its data into one of 4 held slots, and the requests behind it, reads of any line and
 writes to other lines, pass it. A read that passes a held write to its line has its AR issued before that
 write's AW. The held writes form one FIFO over all lines. The oldest issues once no write to its line is

@@ -50,12 +50,13 @@ module cj_ep_request #(
 
   typedef logic [SignatureWidth-1:0] signature_t;
 
-  // The ID is kept whole, so only writes of one ID can meet by a fold collision
+  // The ID is kept whole, so only writes of one ID can meet by a fold collision. The node field is
+  // left out, because a cluster reaches its own memory through its node ID and through terminal 15.
   function automatic signature_t signature_of(logic [AxiIdWidth-1:0] id,
                                               logic [LineAddrWidth-1:0] line);
     logic [FoldWidth-1:0] fold;
     fold = '0;
-    for (int i = 0; i < LineAddrWidth; i++) begin
+    for (int i = 0; i < LineAddrWidth - NodeWidth; i++) begin
       fold[i%FoldWidth] ^= line[i];
     end
     return {id, fold};

@@ -160,10 +160,15 @@ module cj_ep_target #(
   assign expired = hold_q.age >= cfg_i.lifetime;
   // Exact line compares against every write entry, one for the decide head (outstanding and held
   // writes) and one for the held head (outstanding writes only)
+  // The node field is left out of the compares, because the memory decodes the offset only and a
+  // line reached through terminal 15 of our router carries another node ID
+  localparam int unsigned OffsetLineWidth = LineAddrWidth - NodeWidth;
+
   for (genvar i = 0; i < Entries; i++) begin : g_line_hit
-    assign line_hit[i] = !free_q[i] && table_q[i].write && table_q[i].line == hold_q.line;
+    assign line_hit[i] = !free_q[i] && table_q[i].write
+        && table_q[i].line[OffsetLineWidth-1:0] == hold_q.line[OffsetLineWidth-1:0];
     assign held_line_hit[i] = !free_q[i] && table_q[i].write && !held_entry_q[i]
-        && table_q[i].line == held_head.line;
+        && table_q[i].line[OffsetLineWidth-1:0] == held_head.line[OffsetLineWidth-1:0];
   end
 
   assign line_busy = hold_write && |line_hit;
