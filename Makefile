@@ -17,7 +17,7 @@ export CCACHE_NOHASHDIR := 1
 
 # The check scripts run their work as sub-makes. Under make -j they share its job
 # slots, so make -j8 lint test elab mutants keeps eight jobs busy in all four.
-.PHONY: all lint test test-product elab synth model mutants formal coverage clean
+.PHONY: all lint test test-product elab synth pnr model mutants formal coverage clean
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ elab:
 
 synth:
 	@syn/synth.sh $(BUILD)/synth
+
+# Layout of the units in syn/pnr/config.mk, one at a time. PNR_UNITS picks some of them.
+pnr:
+	@syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
 
 model:
 	@scripts/model.sh $(BUILD)/model
