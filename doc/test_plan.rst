@@ -873,3 +873,87 @@ the units alone cannot time. The summary fails when a report, a section, a count
 is missing, and the timing step fails when the joined netlist has another cell count than the module runs.
 A run of more than about 400,000 cells needs more than 4 GB in its OpenSTA step, so on a shared machine it is
 started under ``flock`` on a common lock file. It runs outside CI.
+
+Layout
+------
+
+``make pnr`` takes units of the design through the stock OpenROAD flow on ASAP7, from the RTL to a routed and
+filled layout, and checks each unit at a slow and a fast corner against the 2,604 ps clock. cj_router (4.9
+million cells after repair) and cj_endpoint (308,000) are far beyond what the flow lays out in a working day
+(about 30,000 cells an hour on 8 cores), so we lay out units instead. Every unit is built from the same
+``syn/pnr/config.mk`` and ``syn/pnr/cj_pnr.sdc``, and ``UNIT`` picks its top and size. A unit runs at
+product size when it stays under 40,000 cells and at fewer ports otherwise. The reduced units are small
+wrappers in ``syn/pnr``, whose configuration (``cj_pnr_pkg::ports_cfg``) is the product's with another port
+count.
+
+The units together place and route every memory macro kind of the design beside its wrapper logic, the
+densest flop structure (a crossbar output with its column buffers) and the two allocators.
+
+=============  ==============================  ====================================================================
+Unit           Top and size                    Contents
+=============  ==============================  ====================================================================
+macros         cj_pnr_macros, product shapes   The buffers of a 64-flit and a 512-flit input port (cj_bellow_mem
+                                               with two fakeram7_64x256, lower half used, and with two
+                                               fakeram7_256x256, the macro the reorder buffer also uses through
+                                               cj_bellow_mem), and cj_rf_1r1w at 512 x 9 (four
+                                               fakeregfile_128x64 tiles, the shape of a deep input list's next
+                                               pointers and of the tracking table's list tails) and at 64 x 256
+                                               (four fakeregfile_64x64 tiles, the target's first beats).
+xbar4          cj_pnr_xbar_output, 4 ports     One crossbar output with one column buffer of 8 flits. The product
+                                               output has 8 column buffers (about 90,000 cells).
+switch_alloc8  cj_pnr_switch_alloc, 8 ports    cj_switch_alloc at 8 ports and 2 rows (32 ports and 8 rows in the
+                                               product).
+vc_alloc8      cj_pnr_vc_alloc, 8 ports        cj_vc_alloc at 8 ports (32 in the product).
+xbar8          cj_pnr_xbar_output, 8 ports     One crossbar output with two column buffers.
+=============  ==============================  ====================================================================
+
+``make pnr`` runs the units in the order of the table, so the macros and the flop-dense unit come first.
+The macros unit has a fixed floorplan of 240 x 240 µm with its twelve macros in two columns along the left
+and right edges, their pins facing the core (``syn/pnr/macros_place.tcl``). The flow's macro placer had not
+placed them after 26 minutes, and the shallow buffer alone in 100 x 80 µm took 14 minutes of global
+routing and left over a thousand violations after the first pass of detailed routing. The other units are
+sized by utilization.
+
+Corners and constraints
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow reads the platform's two corners (``CORNERS = WC BC``): WC is the SS library at 0.63 V and 100 °C,
+BC the FF library at 0.77 V and 25 °C, both RVT. Placement and repair work at WC, and setup and hold are
+checked at both after routing, with parasitics extracted by OpenRCX. The macros have one Liberty view, which
+is read at both corners, so their own arcs do not change between them.
+
+One clock of 2,604 ps drives every ``*clk_i*`` port. The gated clock inputs of the crossbar output and the
+allocators (``column_clk_i``, ``slice_clk_i``) are tied to ``clk_i`` in the wrappers, because their gates
+sit in cj_router, and the gate enables (``active_o``, ``slice_active_o``) are timed as outputs. Every port
+meets a flop of the same clock outside the unit:
+
+==========================  =============  =============
+Ports                       Maximum delay  Minimum delay
+==========================  =============  =============
+inputs, ``rst_ni`` included 1,042 ps       30 ps
+``cfg_i``                   100 ps         30 ps
+outputs                     1,042 ps       -20 ps
+==========================  =============  =============
+
+The maximum delays give the outside 40% of the cycle, as in ``make synth``. The minimum input delay is the
+clock-to-output of a fast flop, and the minimum output delay allows the far flop 20 ps of hold. The reset is
+timed like any input, since the flow buffers its tree, so recovery and removal are checked. Port delays count
+from the clock at one of the unit's own flops (the first clock pin by name, ``-reference_pin``), because in
+the router the flops on the far side of a port hang on the same balanced clock tree. Counted from the bare
+clock port instead, a first run of the shallow buffer alone stopped in clock tree synthesis with 800 hold
+violations of up to 156 ps and the resizer's buffer limit reached.
+
+Running it
+~~~~~~~~~~
+
+``make pnr BUILD=<folder>`` needs ``FLOW_HOME`` and runs every unit, and ``PNR_UNITS="macros xbar4"``
+picks some. ``NUM_CORES`` sets the flow's threads (4 by default), and ``PNR_LOCK=<file>`` makes each layout
+wait on that file with flock, because one takes up to 9 GB. The flow log of a unit is
+``<folder>/pnr/<unit>.log``, and the flow's own ``logs``, ``reports`` and ``results`` folders are beside it.
+
+After the flow's final report, ``syn/pnr/corners.tcl`` (the flow's ``POST_FINAL_REPORT_TCL``) writes
+``6_corners.rpt`` with the worst setup and hold slack at each corner, the signal nets and those without
+wires, the cells and macros, and their area. ``syn/pnr/summary.py`` reads it, with the DRC count of detailed
+routing (``detailedroute__route__drc_errors`` in ``5_2_route.json``), and prints one line per unit. It fails
+when a report is missing, a line does not parse, a flow step failed, a net is not routed, the router left a
+DRC violation or a slack is negative. make pnr runs outside CI.

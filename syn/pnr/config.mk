@@ -1,12 +1,12 @@
 # OpenROAD flow settings for the layout units of make pnr (UNIT selects one)
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
-UNIT ?= bellow64
+UNIT ?= macros
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(UNIT)
 
 # Sources
-file_list = $(addprefix $(REPO)/,$(shell grep -v '^-f' $(REPO)/rtl/$(1).f))
+file_list = $(if $(1),$(addprefix $(REPO)/,$(shell grep -v '^-f' $(REPO)/rtl/$(1).f)))
 export VERILOG_FILES := $(call file_list,common) $(call file_list,router) \
   $(call file_list,endpoint) $(sort $(wildcard $(REPO)/syn/pnr/cj_pnr_*.sv))
 export SDC_FILE = $(REPO)/syn/pnr/cj_pnr.sdc
@@ -36,15 +36,14 @@ export GDS_ALLOW_EMPTY = fake.*
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/pnr/corners.tcl
 
 # Units
-ifeq ($(UNIT),bellow64)
-  export DESIGN_NAME = cj_bellow_mem
-  export VERILOG_TOP_PARAMS = Depth 64 Width 256
-  export DIE_AREA = 0 0 110 90
-  export CORE_AREA = 5 5 105 85
-else ifeq ($(UNIT),macros)
+# The first try at 100 x 80 um around the two banks of one shallow port took 14 minutes of global
+# route and left over a thousand violations after the first detailed route pass, so the macros get
+# about four times their own area.
+ifeq ($(UNIT),macros)
   export DESIGN_NAME = cj_pnr_macros
-  export DIE_AREA = 0 0 190 190
-  export CORE_AREA = 5 5 185 185
+  export DIE_AREA = 0 0 240 240
+  export CORE_AREA = 5 5 235 235
+  export MACRO_PLACEMENT_TCL = $(REPO)/syn/pnr/macros_place.tcl
 else ifeq ($(UNIT),xbar4)
   export DESIGN_NAME = cj_pnr_xbar_output
   export VERILOG_TOP_PARAMS = NumPorts 4

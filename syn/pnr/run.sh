@@ -5,7 +5,7 @@ out=${1:?usage: run.sh build-folder [unit ...]}
 shift
 here=$(cd "$(dirname "$0")" && pwd)
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=(bellow64 regfile64 xbar8 bellow512 track vc_alloc switch_alloc reorder)
+[ ${#units[@]} -gt 0 ] || units=(macros xbar4 switch_alloc8 vc_alloc8 xbar8)
 export TMPDIR=/tmp
 
 for tool in yosys openroad klayout; do

@@ -47,8 +47,9 @@ command, which `.ci/run` calls after installing the packages it needs, is
 make lint test elab coverage mutants formal gatecheck
 ```
 
-`make synth` (Yosys, OpenROAD repair_design and OpenSTA on the ASAP7 platform) and `make model` (Murphi
-models of the endpoint ordering protocol) run outside CI.
+`make synth` (Yosys, OpenROAD repair_design and OpenSTA on the ASAP7 platform), `make pnr` (the OpenROAD
+flow's layout of units of the design at the slow and fast corners) and `make model` (Murphi models of the
+endpoint ordering protocol) run outside CI.
 
 ## Measured results
 
@@ -106,7 +107,7 @@ testing or reading the RTL, with its reason.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
-- make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
+- The idle-power run (gate-level activity, report_power at the typical corner) is not set up.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the flop models of the RAM wrappers and the latch model of the clock gate, so the macro and cell variants are not checked.
