@@ -77,6 +77,7 @@ endpoint ordering protocol) run outside CI.
 | Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
 | Setup slack, cj_endpoint (307,976 cells after repair_design) | no negative slack at 2,604 ps | met, worst +240 ps from `estimate_i` into injection staging, every AXI output from a flop, one pass-through left (`cfg_i` to `slv_resp_o`, +1,512 ps) | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
+| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not measured: no unit has finished its layout (see known issues) | `make pnr` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
@@ -108,6 +109,10 @@ testing or reading the RTL, with its reason.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - The idle-power run (gate-level activity, report_power at the typical corner) is not set up.
+- make pnr has not finished a unit, so the layout sign-off has no figures. The first runs stopped in clock tree synthesis on hold repair of the input ports (fixed by timing the ports from the clock at the unit's own flops), in global and detailed routing around the shallow buffer's banks in a 100 x 80 um core, and in the flow's macro placer, which had not placed the macros unit's twelve macros after 26 minutes. The macros unit now has a fixed floorplan, and it and the other four units have not been run to the end.
+- make pnr lays out units, not cj_router, cj_endpoint or cj_dfr whole. cj_input_port, cj_ep_track and cj_ep_reorder are not laid out as units, and their macros are laid out only with their wrappers in the macros unit.
+- make pnr lays out the crossbar output at 4 ports (xbar4, one column buffer) as well as at 8 (xbar8), and no simulation test builds the 4-port configuration.
+- The fakeram7 and fakeregfile macros have one Liberty view, which make pnr reads at both corners.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the flop models of the RAM wrappers and the latch model of the clock gate, so the macro and cell variants are not checked.
