@@ -889,23 +889,26 @@ count.
 The units together place and route every memory macro kind of the design beside its wrapper logic, the
 densest flop structure (a crossbar output with its column buffers) and the two allocators.
 
-=============  ==============================  ====================================================================
-Unit           Top and size                    Contents
-=============  ==============================  ====================================================================
-macros         cj_pnr_macros, product shapes   The buffers of a 64-flit and a 512-flit input port (cj_bellow_mem
-                                               with two fakeram7_64x256, lower half used, and with two
-                                               fakeram7_256x256, the macro the reorder buffer also uses through
-                                               cj_bellow_mem), and cj_rf_1r1w at 512 x 9 (four
-                                               fakeregfile_128x64 tiles, the shape of a deep input list's next
-                                               pointers and of the tracking table's list tails) and at 64 x 256
-                                               (four fakeregfile_64x64 tiles, the target's first beats).
-xbar4          cj_pnr_xbar_output, 4 ports     One crossbar output with one column buffer of 8 flits. The product
-                                               output has 8 column buffers (about 90,000 cells).
-switch_alloc8  cj_pnr_switch_alloc, 8 ports    cj_switch_alloc at 8 ports and 2 rows (32 ports and 8 rows in the
-                                               product).
-vc_alloc8      cj_pnr_vc_alloc, 8 ports        cj_vc_alloc at 8 ports (32 in the product).
-xbar8          cj_pnr_xbar_output, 8 ports     One crossbar output with two column buffers.
-=============  ==============================  ====================================================================
+=============  ==============================  ======  =============================================================
+Unit           Top and size                    Cells   Contents
+=============  ==============================  ======  =============================================================
+macros         cj_pnr_macros, product shapes   8,167   The buffers of a 64-flit and a 512-flit input port
+                                                       (cj_bellow_mem with two fakeram7_64x256, lower half used, and
+                                                       with two fakeram7_256x256, the macro the reorder buffer also
+                                                       uses through cj_bellow_mem), and cj_rf_1r1w at 512 x 9 (four
+                                                       fakeregfile_128x64 tiles, the shape of a deep input list's
+                                                       next pointers and of the tracking table's list tails) and at
+                                                       64 x 256 (four fakeregfile_64x64 tiles, the target's first
+                                                       beats).
+xbar4          cj_pnr_xbar_output, 4 ports     12,103  One crossbar output with one column buffer of 8 flits. The
+                                                       product output has 8 column buffers.
+switch_alloc8  cj_pnr_switch_alloc, 8 ports    9,228   cj_switch_alloc at 8 ports and 2 rows (32 ports and 8 rows in
+                                                       the product).
+vc_alloc8      cj_pnr_vc_alloc, 8 ports        14,544  cj_vc_alloc at 8 ports (32 in the product).
+xbar8          cj_pnr_xbar_output, 8 ports     22,773  One crossbar output with two column buffers.
+=============  ==============================  ======  =============================================================
+
+Cells are counted after the flow's synthesis, macros included.
 
 ``make pnr`` runs the units in the order of the table, so the macros and the flop-dense unit come first.
 The macros unit has a fixed floorplan of 240 x 240 µm with its twelve macros in two columns along the left
@@ -918,8 +921,9 @@ Corners and constraints
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The flow reads the platform's two corners (``CORNERS = WC BC``): WC is the SS library at 0.63 V and 100 °C,
-BC the FF library at 0.77 V and 25 °C, both RVT. Placement and repair work at WC, and setup and hold are
-checked at both after routing, with parasitics extracted by OpenRCX. The macros have one Liberty view, which
+BC the FF library at 0.77 V and 25 °C, both RVT. Yosys maps against WC (``CORNER = WC``), OpenROAD times
+and repairs at both corners from the floorplan on, and the final figures use parasitics extracted by
+OpenRCX. The macros have one Liberty view, which
 is read at both corners, so their own arcs do not change between them.
 
 One clock of 2,604 ps drives every ``*clk_i*`` port. The gated clock inputs of the crossbar output and the
@@ -927,13 +931,13 @@ allocators (``column_clk_i``, ``slice_clk_i``) are tied to ``clk_i`` in the wrap
 sit in cj_router, and the gate enables (``active_o``, ``slice_active_o``) are timed as outputs. Every port
 meets a flop of the same clock outside the unit:
 
-==========================  =============  =============
-Ports                       Maximum delay  Minimum delay
-==========================  =============  =============
-inputs, ``rst_ni`` included 1,042 ps       30 ps
-``cfg_i``                   100 ps         30 ps
-outputs                     1,042 ps       -20 ps
-==========================  =============  =============
+============================  =============  =============
+Ports                         Maximum delay  Minimum delay
+============================  =============  =============
+inputs, ``rst_ni`` included   1,042 ps       30 ps
+``cfg_i``                     100 ps         30 ps
+outputs                       1,042 ps       -20 ps
+============================  =============  =============
 
 The maximum delays give the outside 40% of the cycle, as in ``make synth``. The minimum input delay is the
 clock-to-output of a fast flop, and the minimum output delay allows the far flop 20 ps of hold. The reset is
