@@ -49,9 +49,10 @@ is
 make lint test elab coverage mutants formal gatecheck
 ```
 
-`make synth` (Yosys, OpenROAD repair_design and OpenSTA on the ASAP7 platform), `make netlist` (the gate-level
-test of the synthesized eight-port node in Icarus Verilog, a release check like `make pnr`) and `make model`
-(Murphi models of the endpoint ordering protocol) run outside CI.
+`make synth` (Yosys, OpenROAD repair_design and OpenSTA on the ASAP7 platform), `make pnr` (the OpenROAD
+flow's layout of units of the design at the slow and fast corners), `make netlist` (the gate-level test of
+the synthesized eight-port node in Icarus Verilog) and `make model` (Murphi models of the endpoint ordering
+protocol) run outside CI.
 
 ## Measured results
 
@@ -80,6 +81,7 @@ test of the synthesized eight-port node in Icarus Verilog, a release check like 
 | Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
 | Setup slack, cj_endpoint (307,976 cells after repair_design) | no negative slack at 2,604 ps | met, worst +240 ps from `estimate_i` into injection staging, every AXI output from a flop, one pass-through left (`cfg_i` to `slv_resp_o`, +1,512 ps), measured before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
+| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not measured: no unit has finished its layout (see known issues) | `make pnr` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
@@ -112,9 +114,12 @@ testing or reading the RTL, with its reason.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
-- make pnr and the idle-power run (gate-level activity, report_power at the typical corner) are not set up.
+- The idle-power run (gate-level activity, report_power at the typical corner) is not set up.
+- make pnr has not finished a unit, so the layout sign-off has no figures. The first runs stopped in clock tree synthesis on hold repair of the input ports (fixed by timing the ports from the clock at the unit's own flops), in global and detailed routing around the shallow buffer's banks in a 100 x 80 um core, and in the flow's macro placer, which had not placed the macros unit's twelve macros after 26 minutes. The macros unit now has a fixed floorplan, and it and the other four units have not been run to the end.
+- make pnr lays out units, not cj_router, cj_endpoint or cj_dfr whole. cj_input_port, cj_ep_track and cj_ep_reorder are not laid out as units, and their macros are laid out only with their wrappers in the macros unit.
+- make pnr lays out the crossbar output at 4 ports (xbar4, one column buffer) as well as at 8 (xbar8), and no simulation test builds the 4-port configuration.
+- The fakeram7 and fakeregfile macros have one Liberty view, which make pnr reads at both corners.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
-- The endpoint models (`make model`) check same-line writes that are set aside at the initiator and held in an exact list at the target, which cj_ep_request and cj_ep_target do not have yet. The RTL still stalls on its counting filters, and the request side of the pipeline model does not describe it.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the latch model of the clock gate, so its ICG cell variant is not checked.
 - endpoint_macros tablefull fails at its seed (2): one read line is answered OKAY where the reference allows only SLVERR. The flop build fails the same way with that seed, so the macro variant is not the cause. It has not been traced, and the reference's timeout bound may be missing the cycles in which completions hold the sweep. The run is listed in `dv/expected_fail.txt`.
