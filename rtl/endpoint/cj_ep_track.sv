@@ -2,9 +2,9 @@
 // The entry states and list flags sit in flops because allocation, the response check, the sweep
 // and the free path all touch them in one cycle, and everything wider sits in register files. Lines
 // of one AXI ID and direction form a linked list in issue order, and a burst is queued for the
-// response side once all its lines have completed and its first line heads the list. A write that
-// the request side sets aside is held: its entry neither times out nor takes a response until it is
-// released, and its issue epoch is written at the release.
+// response side once all its lines have completed and its first line heads the list. The entry of a
+// write that the request side sets aside neither times out nor takes a response until its release,
+// which writes its issue epoch.
 module cj_ep_track #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned Entries = Cfg.track_entries,
