@@ -803,6 +803,7 @@ Cover point                            Hit when
 ``track_set_aside_full``               a write that must be set aside waits for a full set-aside FIFO
 ``track_line_passes_held_write``       a line request goes to the packet queue while a write is set aside
 ``track_release_meets_line``           a set-aside write is released while a line waits in the decide register
+``track_release_at_sweep_read``        a set-aside write is released in the cycle the sweep reads its epoch
 ``track_generation_wrap``              an entry is allocated with generation 0 after its last generation
 ``reorder_multi_line_out_of_order``    a read burst of several lines completes before an older burst of another ID
 ``reorder_r_stalled_b_ready``          R is held by backpressure while B is taken

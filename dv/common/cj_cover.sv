@@ -461,7 +461,8 @@ module cj_cover_check (
     input wire logic                                        waiting,
     input wire logic                                        accept,
     input wire logic                                        sweep_visit,
-    input wire logic                                        same_entry
+    input wire logic                                        same_entry,
+    input wire logic                                        release_at_read
 );
 
   import cj_pkg::*;
@@ -478,6 +479,8 @@ module cj_cover_check (
 
   track_head_in_sweep_cycle :
   cover property (accept && sweep_visit && same_entry);
+  track_release_at_sweep_read :
+  cover property (release_at_read);
   track_late_stale_incarnation :
   cover property (head_valid && reject && !incarnation_ok);
   track_late_generation_mismatch :
@@ -881,7 +884,8 @@ bind cj_ep_check cj_cover_check u_cover (
     .waiting    (waiting_i[r1_index]),
     .accept     (accept_valid_o),
     .sweep_visit(s1_valid_q),
-    .same_entry (accept_index_o == sweep_index_o)
+    .same_entry (accept_index_o == sweep_index_o),
+    .release_at_read(release_valid_i && sweep_read && release_index_i == sweep_ptr_q)
 );
 
 bind cj_ep_request cj_cover_request u_cover (
