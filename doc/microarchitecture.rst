@@ -503,11 +503,11 @@ is allocated in a release cycle. When the FIFO is full and the write in the deci
 stream stops there.
 
 The two searches, for the stream head and the next FIFO head, are 512 parallel compares of 25 bits each,
-reduced by one OR tree. Both start from flops (the split's line register and the FIFO) and end in flops (the
+each reduced by one OR tree. Both start from flops (the split's line register and the FIFO) and end in flops (the
 decide register's conflict flag and the head's clear flag), so neither is on the allocation path. In a
 synthesis of cj_ep_request alone (``make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f``) they end
-at +1,202 ps and +1,263 ps. They are also what makes the request side large: 155,520 cells after repair,
-most of them in the two searches and the 512 x 25 signature flops. Keeping the index of the one valid
+at +1,202 ps and +1,263 ps. They also make the request side large. It has 155,520 cells after repair, most
+of them in the two searches and the 512 x 25 signature flops. Keeping the index of the one valid
 entry that blocks a set-aside write, instead of searching again for the head, would remove the second
 search.
 
