@@ -79,8 +79,10 @@ protocol) run outside CI.
 | Setup slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met on every register and pin path, worst +58 ps (`idle_time_i` into the output port's clock enable), measured before the link guard's drain hold as link-up falls | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
 | Setup slack, endpoint injection into its terminal's input port (cj_syn_inject) | no negative slack at 2,604 ps | met register to register, transmit flops to the receive register +2,137 ps, input port credits to the endpoint +1,457 ps, measured before the input port's timing changes and before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
 | Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
-| Setup slack, cj_endpoint (307,976 cells after repair_design) | no negative slack at 2,604 ps | met, worst +240 ps from `estimate_i` into injection staging, every AXI output from a flop, one pass-through left (`cfg_i` to `slv_resp_o`, +1,512 ps), measured before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
-| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
+| Setup slack, cj_endpoint (473,859 cells after repair_design) | no negative slack at 2,604 ps | met, worst +194 ps from `estimate_i` into injection staging (+240 ps before the same-line hold change, on the same path, which the change does not touch), measured before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
+| Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
+| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY, the same-line hold change and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
 | Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not measured: no unit has finished its layout (see known issues) | `make pnr` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
@@ -133,5 +135,5 @@ testing or reading the RTL, with its reason.
 - The phase of group_level loopback that writes one line through terminal 15 and the node ID has not been run in the group yet. The reference's expectation for it was checked alone: one line gives exactly the later write, the old model took either write or the old value, and a copy planted with two lines fails on the correct memory.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
-- The endpoint figures of the timing table predate the set-aside FIFO and the held target writes (two searches of 512 signatures, exact line compares over the target table, four held slots), and cj_endpoint has not been synthesized since.
+- The cj_syn_counters figure of the timing table predates the set-aside FIFO and the held target writes. These grew cj_endpoint from 307,976 to 473,859 cells after repair, most of it in the two searches of 512 signatures in the request side (155,520 cells alone).
 - How often a write is set aside for a fold collision alone is not measured. The 0.78% in the specification is computed for uniformly distributed lines.
