@@ -155,6 +155,47 @@ memory latencies of up to 120 and 300 cycles. The decode-error run must see AW a
 decode errors, and counts each of them. endpoint_power shares its
 configuration, models and end checks with endpoint_level through ``ep_bench_pkg``.
 
+The network model also predicts lifetime drops. A request whose age on the link has reached ``LIFETIME``
+must be dropped by its target, one within 256 cycles of it may be, and the ``event_lifetime_drop_o`` count
+must fall between the two. Five endpoint_level runs aim at the same-line write hold:
+
+=======================  ==========================================================================================
+Run                      Stimulus and checks
+=======================  ==========================================================================================
+throughput               Every master offers one-line bursts (two 32-byte beats, half reads and half writes, 16 IDs,
+                         256 lines per ID) at full load. The network model keeps each response for 400 cycles after
+                         the target has sent it and returns the target's credits at once, so the initiator's
+                         tracking table must cover the round trip while the target's 64 entries never see it. Over
+                         6,000 cycles after 3,000 of warm-up the run reports lines per cycle, lines in flight (mean
+                         and peak), the mean latency from AXI handshake to response, the writes issued while an
+                         older write of their ID to their line was open, and the writes sent behind a younger write
+                         of their initiator (the holds seen at the injection port). It must reach 0.8 of the bound
+                         that its own traffic sets on the busiest terminal link at one flit per cycle.
+pass                     Write W1 of ID a to line L is answered by the memory, and its response is kept in the
+                         network. W2 of ID a to L follows, then 48 reads and writes of four IDs to other lines, a read
+                         of L by ID a, a write of L by ID b and, in the middle, W3 of ID a to L. Every request behind
+                         W2 must reach its memory port before W2, W2 must leave the initiator only after W1's response
+                         has reached it, and W3 only after W2's. A write of ID a behind W2 that its memory answers
+                         SLVERR catches a B out of AXI order. A second part holds a write at the target behind a
+                         write of another initiator that the memory answers after 1,500 cycles, and the 31 requests
+                         that reach the target after the held write must reach the memory before it.
+heldtimeout              As in pass, with ``TIMEOUT`` 3,000 and ``LIFETIME`` 2,000, but W1's response comes back
+                         1,736 cycles after the latest timeout of its entry (``+never``: it is lost). W1 must end in
+                         SLVERR and its response must count as late. W2 is held for longer than ``TIMEOUT`` and must
+                         not time out. It must leave after W1's timeout with an age counted from its release, reach
+                         memory and be answered OKAY, and the timeout count must be one. The requests behind W2 must
+                         reach memory before W1's timeout, and a later write and read of L must work normally.
+targetage                With ``LIFETIME`` 1,000, a write held at the target behind a write that the memory answers
+                         after 1,500 cycles must be dropped when it would issue, after that answer, without a memory
+                         access, and time out at its initiator. The 16 requests behind it must reach the memory first.
+=======================  ==========================================================================================
+
+The requirement behind the throughput run asked for 0.8 lines per cycle per master, which one terminal
+link cannot carry. A line costs 2 request flits on average (read 1, write 3) and 2 response flits (read 3,
+write 1), so an initiator whose links carry nothing else is bound to 0.5 lines per cycle by its ejection
+link, and to 0.25 when every endpoint both issues and serves, as in this run. The run therefore checks the
+fraction of its own bound and prints the absolute figures beside it.
+
 ep_target_netif drives the target side and network interface with request packets and a memory model that
 answers out of order with random backpressure and error codes. With ``+mem_interleave`` the memory model
 also interleaves the read data of up to eight IDs beat by beat. With ``+park`` a later phase fills the whole

@@ -117,21 +117,28 @@ package ep_bench_pkg;
     function void check_leftovers();
       if (!net.credits_home()) fail($sformatf("credits not home: in %p out %p", net.in_used, net.out_used));
       for (int e = 0; e < NumEndpoints; e++) begin
+        int unexecuted;
+        unexecuted = 0;
+        foreach (net.delivered[e][i]) if (!net.delivered[e][i].may_drop) unexecuted++;
         if (net.expected[e].size() != 0)
           fail($sformatf("endpoint %0d: %0d issued line requests never sent", e, net.expected[e].size()));
-        if (net.delivered[e].size() != 0)
-          fail($sformatf("endpoint %0d: %0d delivered requests never executed", e, net.delivered[e].size()));
+        if (unexecuted != 0) fail($sformatf("endpoint %0d: %0d delivered requests never executed", e, unexecuted));
       end
-      if (net.inflight.size() != 0) fail($sformatf("%0d requests never answered", net.inflight.size()));
+      foreach (net.inflight[key])
+      if (!net.inflight[key].may_drop) fail($sformatf("request with tag %h never answered", key));
     endfunction
 
     // Event pulses against what the models saw. After a reset only the late responses that
     // must have been dropped are checked, because the models forget the rest.
     function void check_events(bit after_reset, bit timeouts_off);
       for (int e = 0; e < NumEndpoints; e++) begin
-        if (event_count[e][EventLifetimeDrop] != 0 || event_count[e][EventRouteDrop] != 0)
-          fail($sformatf("endpoint %0d: %0d lifetime drops, %0d route drops", e,
-                         event_count[e][EventLifetimeDrop], event_count[e][EventRouteDrop]));
+        if (event_count[e][EventRouteDrop] != 0)
+          fail($sformatf("endpoint %0d: %0d route drops", e, event_count[e][EventRouteDrop]));
+        if (event_count[e][EventLifetimeDrop] < net.lifetime_must[e]
+            || event_count[e][EventLifetimeDrop] > net.lifetime_must[e] + net.lifetime_may[e])
+          fail($sformatf("endpoint %0d: %0d lifetime drops, expected %0d to %0d", e,
+                         event_count[e][EventLifetimeDrop], net.lifetime_must[e],
+                         net.lifetime_must[e] + net.lifetime_may[e]));
         if (!after_reset) begin
           if (event_count[e][EventRequest] != net.total_requests[e])
             fail($sformatf("endpoint %0d: %0d request events for %0d line requests", e,

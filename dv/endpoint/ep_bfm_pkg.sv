@@ -31,6 +31,7 @@ package ep_bfm_pkg;
     int cut_at;
     bit forged;
     bit credits_returned;
+    bit lifetime_drop;
     ep_line line;
 
     function bit is_request();
@@ -67,6 +68,7 @@ package ep_bfm_pkg;
     resp_e mem_resp;
     logic [255:0] mem_data[2];
     resp_e mem_beat_resp[2];
+    bit may_drop;
   endclass
 
   // Router model with terminal input buffers and outputs toward the ejection buffers
@@ -101,6 +103,11 @@ package ep_bfm_pkg;
     int cut_percent;
     bit hold_for[NumEndpoints];
     int late_margin;
+    int response_delay;
+    ep_line hold_lines[$];
+    ep_line expect_drop[$];
+    ep_line slow_requests[$];
+    int request_delay;
 
     // Counts
     int total_requests[NumEndpoints];
@@ -114,9 +121,15 @@ package ep_bfm_pkg;
     int late_count;
     int flits_in;
     int flits_out;
+    int link_in[NumEndpoints];
+    int link_out[NumEndpoints];
     int cut_sent[NumEndpoints];
     int responses_at_cap_in;
     int responses_at_cap_out;
+    int lifetime_must[NumEndpoints];
+    int lifetime_may[NumEndpoints];
+    int overtaken_writes[NumEndpoints];
+    int newest_write_sent[NumEndpoints];
 
     // Driven toward the endpoints
     flit_t rx_flit[NumEndpoints];
@@ -133,6 +146,8 @@ package ep_bfm_pkg;
       responses_at_cap_in = 0;
       responses_at_cap_out = 0;
       late_margin = 300;
+      response_delay = 0;
+      request_delay = 0;
       reset();
       forged_count = 0;
       dropped_count = 0;
@@ -145,6 +160,11 @@ package ep_bfm_pkg;
         late_may[e] = 0;
         timeout_must[e] = 0;
         cut_sent[e] = 0;
+        lifetime_must[e] = 0;
+        lifetime_may[e] = 0;
+        overtaken_writes[e] = 0;
+        link_in[e] = 0;
+        link_out[e] = 0;
       end
     endfunction
 
@@ -170,6 +190,7 @@ package ep_bfm_pkg;
         hold_for[e] = 0;
         requests_sent[e] = 0;
         responses_handed[e] = 0;
+        newest_write_sent[e] = -1;
         rx_flit[e] = '0;
         tx_credit[e] = '0;
         for (int i = 0; i < TrackEntries; i++) begin
@@ -179,7 +200,38 @@ package ep_bfm_pkg;
       end
       foreach (held[i]) stale.push_back(held[i]);
       held.delete();
+      hold_lines.delete();
       inflight.delete();
+    endfunction
+
+    function bit holding(ep_line line);
+      foreach (hold_lines[i]) if (hold_lines[i] == line) return 1;
+      return 0;
+    endfunction
+
+    // A held response goes on toward its initiator, or never arrives
+    function void release_held(ep_line line, bit discard);
+      foreach (hold_lines[i])
+      if (hold_lines[i] == line) begin
+        hold_lines.delete(i);
+        break;
+      end
+      foreach (held[i])
+      if (held[i].line == line) begin
+        ep_packet packet;
+        packet = held[i];
+        held.delete(i);
+        if (discard) begin
+          line.dropped = 1;
+          dropped_count++;
+          timeout_must[packet.dest]++;
+        end else begin
+          packet.ready_time = now;
+          waiting[packet.dest].push_back(packet);
+        end
+        return;
+      end
+      fail($sformatf("no response held for line %h", line.line));
     endfunction
 
     function bit quiet();
@@ -239,6 +291,7 @@ package ep_bfm_pkg;
         return;
       end
       flits_in++;
+      link_in[e]++;
       vc = int'(flit.vc);
       if (vc >= NumVcs) begin
         fail($sformatf("endpoint %0d injected on VC %0d", e, vc));
@@ -422,8 +475,15 @@ package ep_bfm_pkg;
         open_writes[e].push_back(line);
       end
 
+      // A write sent after a younger one of its initiator was set aside
+      if (line.burst.write) begin
+        if (line.burst.write_order < newest_write_sent[e]) overtaken_writes[e]++;
+        else newest_write_sent[e] = line.burst.write_order;
+      end
+
       line.sent = 1;
       line.sent_time = now;
+      line.sent_age = int'(head.age);
       line.tag = head.tag;
       requests_sent[e]++;
       total_requests[e]++;
@@ -441,6 +501,12 @@ package ep_bfm_pkg;
       if (region_action(line.offset()) == ActStale) forge_responses(e, packet);
       if (vc_mix) packet.out_vc = pick(0, 2);
       packet.ready_time = now + pick(0, delay_max);
+      foreach (slow_requests[i])
+      if (slow_requests[i] == line) begin
+        // A long detour outside the router, so the initiator's credits come home at once
+        release_packet(packet);
+        packet.ready_time = now + longint'(request_delay);
+      end
       waiting[packet.dest].push_back(packet);
     endfunction
 
@@ -542,10 +608,14 @@ package ep_bfm_pkg;
         release_packet(packet);
         packet.ready_time = now + longint'(cfg.timeout) + 1024 + late_margin;
         late_count++;
-      end else if (hold_for[initiator]) begin
+      end else if (hold_for[initiator] || holding(request.line)) begin
         release_packet(packet);
         held.push_back(packet);
         return;
+      end else if (response_delay > 0) begin
+        // The delay sits behind the router, so the target's credits come home at once
+        release_packet(packet);
+        packet.ready_time = now + longint'(response_delay);
       end else begin
         packet.ready_time = now + pick(0, delay_max);
       end
@@ -650,6 +720,11 @@ package ep_bfm_pkg;
         age = longint'(head.age) + (now - packet.tail_time);
         head.age = (age > 65535 || packet.forged) ? (packet.forged ? head.age : 16'hFFFF) : AgeWidth'(age);
         flit.data = FlitWidth'(head);
+        if (packet.is_request() && !packet.forged && packet.line != null && packet.cut_at == 0) begin
+          packet.line.arrival_age = int'(head.age);
+          packet.line.arrival_head_time = now;
+          predict_lifetime(e, packet, head.age);
+        end
         if (packet.cut_at != 0) begin
           // A cut packet never arrives, so its initiator must time the line out
           ep_line line;
@@ -679,12 +754,14 @@ package ep_bfm_pkg;
       end
       rx_flit[e] = flit;
       flits_out++;
+      link_out[e]++;
       if (!packet.forged && !packet.credits_returned) return_credits(packet, 1);
       packet.sent++;
       packet.next_flit_time = now + 1 + pick(0, body_gap_max);
       if (flit.tail) begin
         sending[e] = null;
-        if (packet.is_request() && packet.line != null && packet.cut_at == 0) begin
+        if (packet.is_request() && packet.line != null && packet.cut_at == 0) packet.line.arrived_time = now;
+        if (packet.is_request() && packet.line != null && packet.cut_at == 0 && !packet.lifetime_drop) begin
           ep_netreq request;
           longint   key;
           key = (longint'(packet.source) << 32) | longint'(packet.head.tag);
@@ -695,6 +772,27 @@ package ep_bfm_pkg;
             delivered[e].push_back(request);
           end
         end
+      end
+    endfunction
+
+    // A request whose age on the link has reached LIFETIME must be dropped by the target. The
+    // target adds its own wait, so one just below may be dropped too. A scenario names the lines
+    // that it holds at the target past LIFETIME.
+    function void predict_lifetime(int e, ep_packet packet, logic [AgeWidth-1:0] age);
+      longint key;
+      bit named;
+      key = (longint'(packet.source) << 32) | longint'(packet.head.tag);
+      named = 0;
+      foreach (expect_drop[i]) if (expect_drop[i] == packet.line) named = 1;
+      if (int'(age) >= int'(cfg.lifetime) || named) begin
+        lifetime_must[e]++;
+        timeout_must[packet.source]++;
+        packet.lifetime_drop = 1;
+        packet.line.dropped = 1;
+        if (inflight.exists(key)) inflight.delete(key);
+      end else if (int'(age) + 256 >= int'(cfg.lifetime)) begin
+        lifetime_may[e]++;
+        if (inflight.exists(key)) inflight[key].may_drop = 1;
       end
     endfunction
 
@@ -739,6 +837,8 @@ package ep_bfm_pkg;
             fail($sformatf("target %0d: write to line %h overtook an older write to the same line", e, line));
         end
         request.executed = 1;
+        request.line.executed = 1;
+        request.line.executed_time = now;
         delivered[e].delete(i);
         return request;
       end
@@ -783,6 +883,7 @@ package ep_bfm_pkg;
     int stall_max;
     bit interleave;
     longint stall_until;
+    int slow_lines[longint];
 
     function new(int index, ep_network net);
       this.index = index;
@@ -864,6 +965,7 @@ package ep_bfm_pkg;
       end
       txn.request = request;
       txn.ready_time = now + pick(latency_min, latency_max);
+      if (slow_lines.exists(longint'(txn.ax.addr[47:6]))) txn.ready_time = now + slow_lines[longint'(txn.ax.addr[47:6])];
       writes.push_back(txn);
       accesses++;
     endfunction
@@ -951,6 +1053,7 @@ package ep_bfm_pkg;
       if (rsp.b_valid && req.b_ready) begin
         foreach (writes[i])
         if (writes[i].ax.id == rsp.b.id) begin
+          if (writes[i].request != null) writes[i].request.line.answered_time = now;
           id_busy[writes[i].ax.id] = 0;
           writes.delete(i);
           break;
@@ -1045,6 +1148,17 @@ package ep_bfm_pkg;
     int beats_checked;
     int decerr_done;
     int slverr_lines;
+    int write_sequence;
+    int conflict_writes;
+
+    // Throughput window
+    bit measuring;
+    int lines_open;
+    longint window_cycles;
+    longint open_sum;
+    int open_peak;
+    int window_lines;
+    longint latency_sum;
 
     function new(int index, ep_memory_ref memref, ep_network net);
       this.index = index;
@@ -1067,6 +1181,14 @@ package ep_bfm_pkg;
       epoch = 0;
       full_lines = 0;
       enable = 1;
+      write_sequence = 0;
+      conflict_writes = 0;
+      measuring = 0;
+      window_cycles = 0;
+      open_sum = 0;
+      open_peak = 0;
+      window_lines = 0;
+      latency_sum = 0;
       bursts_done = 0;
       beats_checked = 0;
       decerr_done = 0;
@@ -1089,6 +1211,7 @@ package ep_bfm_pkg;
       aw_current = null;
       ar_current = null;
       in_flight = 0;
+      lines_open = 0;
       req = '0;
     endfunction
 
@@ -1203,6 +1326,84 @@ package ep_bfm_pkg;
         burst.fill_masks();
       end
       return burst;
+    endfunction
+
+    // One 32-byte beat at one half of a line, every strobe set
+    function ep_burst make_single(bit write, int id, int target, logic [31:0] offset, bit upper);
+      ep_burst burst;
+      burst = new();
+      burst.master = index;
+      burst.write = write;
+      burst.epoch = epoch;
+      burst.ax = '0;
+      burst.ax.burst = BurstIncr;
+      burst.ax.size = 3'd5;
+      burst.ax.addr = {node_of(target), offset[31:6], upper, 5'd0};
+      burst.ax.id = AxiIdWidth'(id);
+      burst.decerr = 0;
+      burst.target = target;
+      burst.split();
+      if (write) begin
+        burst.wdata.push_back(random_data());
+        burst.wstrb.push_back('1);
+        burst.fill_masks();
+      end
+      return burst;
+    endfunction
+
+    function void push_burst(ep_burst burst);
+      if (burst.write) aw_pending.push_back(burst);
+      else ar_pending.push_back(burst);
+      in_flight++;
+    endfunction
+
+    // Bursts not yet presented are withdrawn, so the run drains what was accepted
+    function void stop_offering();
+      bursts_left = 0;
+      in_flight -= aw_pending.size() + ar_pending.size();
+      aw_pending.delete();
+      ar_pending.delete();
+    endfunction
+
+    function void start_window();
+      measuring = 1;
+      window_cycles = 0;
+      open_sum = 0;
+      open_peak = 0;
+      window_lines = 0;
+      latency_sum = 0;
+    endfunction
+
+    function void finish_burst(ep_burst burst);
+      burst.done = 1;
+      burst.done_time = now;
+      in_flight--;
+      bursts_done++;
+      if (burst.decerr) decerr_done++;
+      else begin
+        lines_open -= burst.lines.size();
+        if (measuring) begin
+          window_lines += burst.lines.size();
+          latency_sum += longint'(burst.lines.size()) * (now - burst.issue_time);
+        end
+      end
+    endfunction
+
+    // Write lines issued while an older write of the ID to the same line has not completed
+    function void count_conflicts(ep_burst burst);
+      int timeout;
+      timeout = int'(net.cfg.timeout);
+      foreach (burst.lines[l]) begin
+        bit found;
+        found = 0;
+        foreach (write_out[burst.ax.id][k]) begin
+          ep_burst older;
+          older = write_out[burst.ax.id][k];
+          if (older.decerr || (timeout != 0 && now >= older.issue_time + longint'(timeout))) continue;
+          foreach (older.lines[m]) if (older.lines[m].line == burst.lines[l].line && !older.lines[m].delivered) found = 1;
+        end
+        if (found) conflict_writes++;
+      end
     endfunction
 
     function void generate_bursts();
@@ -1322,9 +1523,7 @@ package ep_bfm_pkg;
       if (burst.beats_done == burst.beats()) begin
         void'(read_out[r.id].pop_front());
         memref.on_read_done(burst);
-        in_flight--;
-        bursts_done++;
-        if (burst.decerr) decerr_done++;
+        finish_burst(burst);
       end
     endfunction
 
@@ -1378,15 +1577,20 @@ package ep_bfm_pkg;
       foreach (burst.lines[l]) burst.lines[l].observed_resp = int'(b.resp);
       memref.on_write_done(burst, b.resp == RespOkay);
       pass_check();
-      in_flight--;
-      bursts_done++;
-      if (burst.decerr) decerr_done++;
+      finish_burst(burst);
     endfunction
 
     function void accept_issue(ep_burst burst);
       burst.issued = 1;
       burst.issue_time = now;
-      if (!burst.decerr) foreach (burst.lines[l]) net.expected[index].push_back(burst.lines[l]);
+      if (!burst.decerr) begin
+        foreach (burst.lines[l]) net.expected[index].push_back(burst.lines[l]);
+        lines_open += burst.lines.size();
+      end
+      if (burst.write) begin
+        burst.write_order = write_sequence++;
+        if (!burst.decerr) count_conflicts(burst);
+      end
     endfunction
 
     function void step(axi_resp_t rsp);
@@ -1407,6 +1611,7 @@ package ep_bfm_pkg;
         ep_burst burst;
         burst = w_order[0];
         burst.w_beats_done++;
+        burst.data_time = now;
         register_writes(burst);
         if (burst.w_beats_done == burst.beats()) void'(w_order.pop_front());
       end
@@ -1451,6 +1656,12 @@ package ep_bfm_pkg;
       end
       req.r_ready = chance(ready_percent);
       req.b_ready = chance(ready_percent);
+
+      if (measuring) begin
+        window_cycles++;
+        open_sum += lines_open;
+        if (lines_open > open_peak) open_peak = lines_open;
+      end
     endfunction
   endclass
 

@@ -131,6 +131,15 @@ package ep_ref_pkg;
     longint delivered_time;
     resp_e net_resp;
     int observed_resp;
+    int sent_age;
+    int arrival_age;
+    longint arrival_head_time;
+    longint arrived_time;
+
+    // What the memory port saw
+    bit executed;
+    longint executed_time;
+    longint answered_time;
 
     // Values a read of each byte may return
     logic [7:0] allowed[64][$];
@@ -142,6 +151,8 @@ package ep_ref_pkg;
       mask = '0;
       raced = '0;
       observed_resp = -1;
+      arrived_time = -1;
+      executed_time = -1;
       for (int b = 0; b < 64; b++) data[b] = '0;
     endfunction
 
@@ -174,6 +185,10 @@ package ep_ref_pkg;
     ep_line lines[$];
     bit issued;
     longint issue_time;
+    longint data_time;
+    longint done_time;
+    int write_order;
+    bit done;
     int beats_done;
     int w_beats_done;
 

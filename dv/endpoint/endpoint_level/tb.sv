@@ -59,6 +59,18 @@ module tb;
   int enable_low_cycles;
   int reset_count;
   int paired_decerr;
+  longint timeout_times[NumEndpoints][$];
+  longint drop_times[NumEndpoints][$];
+
+  // IDs and lines of the directed scenarios
+  localparam logic [7:0] IdA = 8'h21;
+  localparam logic [7:0] IdB = 8'h42;
+  localparam logic [7:0] IdC = 8'h63;
+  localparam logic [7:0] IdD = 8'h84;
+  localparam logic [7:0] Ids[4] = '{IdA, IdB, IdC, IdD};
+
+  // The timeout pin may trail the completion it reports, so a release may be seen a few cycles early
+  localparam int EventSlack = 4;
 
   initial begin
     clk = 1'b0;
@@ -90,6 +102,10 @@ module tb;
       end else begin
         was_in_reset = 0;
         bench.count_events(events);
+        for (int e = 0; e < NumEndpoints; e++) begin
+          if (events[e][EventTimeout] === 1'b1) timeout_times[e].push_back(now);
+          if (events[e][EventLifetimeDrop] === 1'b1) drop_times[e].push_back(now);
+        end
 
         // AW and AR of one initiator port both waiting with a decode error
         for (int e = 0; e < NumEndpoints; e++)
@@ -267,6 +283,391 @@ module tb;
       repeat (pick(20, 120)) @(posedge clk);
       @(negedge clk) cfg.enable = 1'b1;
     end
+  endtask
+
+  // Full offered load of one-line bursts with a long response path
+  task automatic run_throughput(int bursts);
+    int warmup, span, delay, lines, busiest, in_start[NumEndpoints], out_start[NumEndpoints];
+    int flits, conflicts, overtaken, open_peak;
+    longint open_sum, latency_sum, cycles;
+    real rate, bound;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 3000;
+    if (!$value$plusargs("span=%d", span)) span = 6000;
+    if (!$value$plusargs("response_delay=%d", delay)) delay = 400;
+    for (int e = 0; e < NumEndpoints; e++) begin
+      masters[e].bursts_left = bursts;
+      masters[e].num_ids = 16;
+      masters[e].write_percent = 50;
+      masters[e].full_lines = 1;
+      masters[e].max_len = 1;
+      masters[e].window = 16384;
+      masters[e].max_outstanding = 640;
+      masters[e].valid_percent = 100;
+      masters[e].ready_percent = 100;
+      memories[e].latency_min = 1;
+      memories[e].latency_max = 4;
+      memories[e].ready_percent = 100;
+    end
+    net.response_delay = delay;
+    net.delay_max = 0;
+    net.credit_delay_max = 0;
+    net.send_percent = 100;
+    net.body_gap_max = 0;
+
+    repeat (warmup) @(posedge clk);
+    for (int e = 0; e < NumEndpoints; e++) begin
+      masters[e].start_window();
+      in_start[e]  = net.link_in[e];
+      out_start[e] = net.link_out[e];
+    end
+    repeat (span) @(posedge clk);
+    busiest = 0;
+    flits = 0;
+    for (int e = 0; e < NumEndpoints; e++) begin
+      masters[e].measuring = 0;
+      if (masters[e].bursts_left == 0) fail($sformatf("master %0d ran out of bursts inside the window", e));
+      masters[e].stop_offering();
+      flits += net.link_in[e] - in_start[e];
+      if (net.link_in[e] - in_start[e] > busiest) busiest = net.link_in[e] - in_start[e];
+      if (net.link_out[e] - out_start[e] > busiest) busiest = net.link_out[e] - out_start[e];
+    end
+    wait_idle(0);
+
+    // Rates and the bound of the busiest terminal link at one flit per cycle
+    lines = 0;
+    conflicts = 0;
+    overtaken = 0;
+    open_sum = 0;
+    open_peak = 0;
+    latency_sum = 0;
+    cycles = masters[0].window_cycles;
+    $display("throughput: %0d cycles measured after %0d of warm-up, responses delayed %0d cycles", cycles, warmup,
+             delay);
+    for (int e = 0; e < NumEndpoints; e++) begin
+      lines += masters[e].window_lines;
+      conflicts += masters[e].conflict_writes;
+      overtaken += net.overtaken_writes[e];
+      open_sum += masters[e].open_sum;
+      if (masters[e].open_peak > open_peak) open_peak = masters[e].open_peak;
+      latency_sum += masters[e].latency_sum;
+      $display("master %0d: %0d lines, %.3f per cycle, in flight mean %.1f max %0d, mean latency %.1f cycles", e,
+               masters[e].window_lines, real'(masters[e].window_lines) / real'(cycles),
+               real'(masters[e].open_sum) / real'(cycles), masters[e].open_peak,
+               real'(masters[e].latency_sum) / real'((masters[e].window_lines > 0) ? masters[e].window_lines : 1));
+      $display("link %0d: %.3f flits per cycle in, %.3f out", e, real'(net.link_in[e] - in_start[e]) / real'(cycles),
+               real'(net.link_out[e] - out_start[e]) / real'(cycles));
+    end
+    rate  = real'(lines) / real'(cycles);
+    bound = real'(lines) / real'((busiest > 0) ? busiest : 1);
+    $display("all masters: %.3f lines per cycle (%.3f per master), link bound %.3f (%.3f per master) at %.2f flits per line, %.1f%% of the bound",
+             rate, rate / NumEndpoints, bound, bound / NumEndpoints, real'(flits) / real'((lines > 0) ? lines : 1),
+             100.0 * rate / bound);
+    $display("in flight mean %.1f per master, max %0d, mean latency %.1f cycles",
+             real'(open_sum) / real'(cycles * NumEndpoints), open_peak,
+             real'(latency_sum) / real'((lines > 0) ? lines : 1));
+    $display("writes: %0d issued behind an open write of their ID to their line, %0d sent behind a younger write",
+             conflicts, overtaken);
+    if (lines == 0 || rate < 0.8 * bound)
+      fail($sformatf("%.3f lines per cycle, at least 0.8 of the link bound %.3f required", rate, bound));
+    else pass_check();
+  endtask
+
+  // Bursts of the directed scenarios, one a cycle at most per master
+  function automatic ep_burst make_directed(int master, bit write, logic [7:0] id, int target, logic [31:0] offset,
+                                            bit upper);
+    return masters[master].make_single(write, int'(id), target, offset, upper);
+  endfunction
+
+  function automatic ep_burst send_single(int master, bit write, logic [7:0] id, int target, logic [31:0] offset,
+                                          bit upper);
+    ep_burst burst;
+    burst = make_directed(master, write, id, target, offset, upper);
+    masters[master].push_burst(burst);
+    return burst;
+  endfunction
+
+  task automatic wait_executed(ep_burst bursts[$], longint limit);
+    bit all_done;
+    limit = now + limit;
+    do begin
+      @(posedge clk);
+      all_done = 1;
+      foreach (bursts[i]) if (!bursts[i].lines[0].executed) all_done = 0;
+    end while (!all_done && now < limit);
+  endtask
+
+  task automatic wait_done(ep_burst burst, longint limit, string what);
+    limit = now + limit;
+    while (!burst.done && now < limit) @(posedge clk);
+    if (!burst.done) fail($sformatf("%s not answered by cycle %0d", what, now));
+  endtask
+
+  function automatic void set_directed_knobs();
+    for (int e = 0; e < NumEndpoints; e++) begin
+      masters[e].valid_percent = 100;
+      masters[e].ready_percent = 100;
+      memories[e].latency_min = 2;
+      memories[e].latency_max = 6;
+      memories[e].ready_percent = 100;
+    end
+    net.delay_max = 4;
+    net.credit_delay_max = 2;
+  endfunction
+
+  // Reads and writes of four IDs to other lines, with two same-line requests the hold must not stop
+  function automatic void stream_behind(int master, int count, logic [31:0] base, logic [31:0] held_line,
+                                        ref ep_burst passing[$]);
+    for (int i = 0; i < count; i++) begin
+      ep_burst burst;
+      logic [31:0] offset;
+      logic [7:0] id;
+      int target;
+      bit write;
+      offset = base + 32'(64 * i);
+      id = Ids[(i / 2) % 4];
+      write = i % 2;
+      target = 1 + i % 2;
+      // A write of the held write's ID that the memory answers SLVERR, so its B cannot pass unseen
+      if (i == 1) offset = base | 32'hE000_0000;
+      if (i == 6 || i == 13) begin
+        offset = held_line;
+        target = 1;
+        id = (i == 6) ? IdA : IdB;
+      end
+      burst = send_single(master, write, id, target, offset, (i / 4) % 2);
+      passing.push_back(burst);
+    end
+  endfunction
+
+  // Requests behind a held write must reach the memory before a given cycle
+  function automatic void check_passed(ep_burst passing[$], longint limit, string what);
+    int late;
+    late = 0;
+    foreach (passing[i]) if (!passing[i].lines[0].executed || passing[i].lines[0].executed_time > limit) late++;
+    if (late != 0)
+      fail($sformatf("%0d of %0d requests behind the held write reached the memory after %s at %0d, or never", late,
+                     passing.size(), what, limit));
+    else pass_check();
+  endfunction
+
+  function automatic string times(longint list[$]);
+    string text;
+    text = "";
+    foreach (list[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", list[i])};
+    return (list.size() == 0) ? "none" : text;
+  endfunction
+
+  function automatic void check_code(ep_burst burst, string what);
+    int expected;
+    expected = int'(burst.lines[0].memory_resp(burst.write));
+    if (burst.lines[0].observed_resp != expected)
+      fail($sformatf("%s answered %0d, expected %0d", what, burst.lines[0].observed_resp, expected));
+    else pass_check();
+  endfunction
+
+  // A write held behind an open write of its ID to its line, passed by everything else
+  task automatic run_pass();
+    ep_burst first, second, third, passing[$], slow, waiting, late, target_passing[$];
+    logic [31:0] held_line, slow_line;
+    longint deadline;
+    int ahead, behind_target, missing;
+    held_line = 32'h0000_4000;
+    slow_line = 32'h0080_4000;
+    set_directed_knobs();
+
+    // First write answered by the memory, its response kept in the network
+    first = send_single(0, 1, IdA, 1, held_line, 0);
+    net.hold_lines.push_back(first.lines[0]);
+    deadline = now + 2000;
+    while (!first.lines[0].response_seen && now < deadline) @(posedge clk);
+    if (!first.lines[0].response_seen) fail("first write never answered by its target");
+
+    // Second write to the other half
+    second = send_single(0, 1, IdA, 1, held_line, 1);
+    deadline = now + 1000;
+    while (!(second.issued && second.w_beats_done == 1) && now < deadline) @(posedge clk);
+
+    // Everything behind it, and a third write to the line at position 24
+    stream_behind(0, 24, 32'h0040_0000, held_line, passing);
+    third = send_single(0, 1, IdA, 1, held_line, 0);
+    stream_behind(0, 24, 32'h0040_1000, held_line, passing);
+    wait_executed(passing, 3000);
+    net.release_held(first.lines[0], 0);
+    wait_done(third, 3000, "third write");
+    wait_idle(0);
+
+    // Initiator side
+    ahead = 0;
+    missing = 0;
+    foreach (passing[i]) begin
+      ep_line line;
+      line = passing[i].lines[0];
+      if (line.sent && second.lines[0].sent && line.sent_time < second.lines[0].sent_time) ahead++;
+      if (!line.executed || !second.lines[0].executed || line.executed_time > second.lines[0].executed_time)
+        missing++;
+    end
+    $display("pass: %0d of %0d lines behind the held write sent before it, second write sent at %0d, first response back at %0d",
+             ahead, passing.size(), second.lines[0].sent_time, first.lines[0].delivered_time);
+    if (missing != 0)
+      fail($sformatf("%0d of %0d requests behind the held write reached the memory after it", missing, passing.size()));
+    else pass_check();
+    if (!first.lines[0].delivered || !second.lines[0].sent || second.lines[0].sent_time <= first.lines[0].delivered_time
+        || second.lines[0].executed_time <= first.lines[0].delivered_time)
+      fail($sformatf("second write sent at %0d and written at %0d, first response back at %0d",
+                     second.lines[0].sent_time, second.lines[0].executed_time, first.lines[0].delivered_time));
+    else pass_check();
+    if (!second.lines[0].delivered || !third.lines[0].sent || third.lines[0].sent_time <= second.lines[0].delivered_time
+        || third.lines[0].executed_time <= second.lines[0].executed_time)
+      fail($sformatf("third write sent at %0d and written at %0d, second response back at %0d and written at %0d",
+                     third.lines[0].sent_time, third.lines[0].executed_time, second.lines[0].delivered_time,
+                     second.lines[0].executed_time));
+    else pass_check();
+    check_code(first, "first write");
+    check_code(second, "second write");
+    check_code(third, "third write");
+
+    // Target side: a write held behind a slow write to its line from another initiator
+    memories[1].slow_lines[longint'({node_of(1), slow_line[31:6]})] = 1500;
+    slow = send_single(0, 1, IdB, 1, slow_line, 0);
+    deadline = now + 2000;
+    while (!slow.lines[0].executed && now < deadline) @(posedge clk);
+    waiting = send_single(2, 1, IdC, 1, slow_line, 1);
+    deadline = now + 1000;
+    while (waiting.lines[0].arrived_time < 0 && now < deadline) @(posedge clk);
+    for (int i = 0; i < 32; i++) begin
+      int master;
+      master = (i % 2) * 2;
+      if (i == 10) late = send_single(0, 1, IdD, 1, slow_line, 0);
+      else
+        target_passing.push_back(send_single(master, i % 3 != 0, Ids[i % 4], 1,
+                                             (i == 3) ? slow_line : 32'h0090_0000 + 32'(64 * i), i % 2));
+    end
+    wait_executed(target_passing, 1200);
+    wait_idle(0);
+
+    missing = 0;
+    behind_target = 0;
+    foreach (target_passing[i]) begin
+      ep_line line;
+      line = target_passing[i].lines[0];
+      if (line.arrived_time <= waiting.lines[0].arrived_time) continue;
+      behind_target++;
+      if (!line.executed || line.executed_time > waiting.lines[0].executed_time) missing++;
+    end
+    $display("pass: %0d requests reached the target behind its held write, slow write %0d to %0d, held write at %0d",
+             behind_target, slow.lines[0].executed_time, slow.done_time, waiting.lines[0].executed_time);
+    if (behind_target == 0) fail("no request reached the target behind its held write");
+    else if (missing != 0)
+      fail($sformatf("%0d of %0d requests behind the write held at the target reached the memory after it", missing,
+                     behind_target));
+    else pass_check();
+    if (!late.lines[0].executed || late.lines[0].executed_time <= waiting.lines[0].executed_time)
+      fail($sformatf("later write to the held line written at %0d, held write at %0d", late.lines[0].executed_time,
+                     waiting.lines[0].executed_time));
+    else pass_check();
+  endtask
+
+  // A write held longer than TIMEOUT behind a first write that never completes normally. Its own
+  // timeout and age start when it leaves the set-aside FIFO, after the first write's timeout.
+  // Mode 0: the first response comes back late, 1: it is lost, 2: the first request is kept in the
+  // network past TIMEOUT and must be dropped for age at the target.
+  task automatic run_held_timeout(int mode);
+    ep_burst first, second, after, reread, passing[$];
+    logic [31:0] held_line;
+    longint bound, deadline;
+    held_line = 32'h0050_4000;
+    cfg.timeout = 20'd3000;
+    cfg.lifetime = 16'd2000;
+    set_directed_knobs();
+
+    first = make_directed(0, 1, IdA, 1, held_line, 0);
+    if (mode == 2) begin
+      net.slow_requests.push_back(first.lines[0]);
+      net.request_delay = 3000 + 1536 + 300;
+    end else begin
+      net.hold_lines.push_back(first.lines[0]);
+    end
+    masters[0].push_burst(first);
+    deadline = now + 2000;
+    while (!(mode == 2 ? first.lines[0].sent : first.lines[0].response_seen) && now < deadline) @(posedge clk);
+    second = send_single(0, 1, IdA, 1, held_line, 1);
+    deadline = now + 1000;
+    while (!(second.issued && second.w_beats_done == 1) && now < deadline) @(posedge clk);
+    stream_behind(0, 24, 32'h0040_0000, held_line, passing);
+    wait_executed(passing, 2000);
+
+    // Lost, or released well after the latest timeout of its entry
+    bound = first.lines[0].sent_time + 3000 + 1536;
+    if (mode == 1) begin
+      wait_done(first, bound + 2000 - now, "first write");
+      net.release_held(first.lines[0], 1);
+    end else if (mode == 0) begin
+      while (now < bound + 200) @(posedge clk);
+      net.release_held(first.lines[0], 0);
+    end
+    wait_done(second, 2 * (3000 + 1536), "second write");
+
+    // The line works normally afterwards
+    after = send_single(0, 1, IdA, 1, held_line, 0);
+    wait_done(after, 2000, "write after the timeout");
+    reread = send_single(0, 0, IdA, 1, held_line, 0);
+    wait_idle(0);
+
+    $display("heldtimeout: issued at %0d and %0d, timeouts at %s, first written at %0d, second write sent at %0d with age %0d, written at %0d",
+             first.issue_time, second.issue_time, times(timeout_times[0]), first.lines[0].executed_time,
+             second.lines[0].sent_time, second.lines[0].sent_age, second.lines[0].executed_time);
+    if (timeout_times[0].size() != 1)
+      fail($sformatf("%0d timeouts at the initiator, expected the first write's alone", timeout_times[0].size()));
+    else if (!second.lines[0].sent || second.lines[0].sent_time + EventSlack <= timeout_times[0][0]
+             || !second.lines[0].executed)
+      fail($sformatf("second write sent at %0d and written at %0d, first timeout at %0d", second.lines[0].sent_time,
+                     second.lines[0].executed_time, timeout_times[0][0]));
+    else if (longint'(second.lines[0].sent_age) > second.lines[0].sent_time - timeout_times[0][0] + EventSlack)
+      fail($sformatf("second write sent with age %0d, %0d cycles after the first timeout", second.lines[0].sent_age,
+                     second.lines[0].sent_time - timeout_times[0][0]));
+    else pass_check();
+    if (timeout_times[0].size() != 0) check_passed(passing, timeout_times[0][0], "the first timeout");
+    if (first.lines[0].observed_resp != int'(RespSlverr)) fail("first write not answered SLVERR");
+    else pass_check();
+    check_code(second, "second write");
+    check_code(after, "write after the timeout");
+  endtask
+
+  // A write held at the target behind a write that the memory keeps for 1,500 cycles reaches
+  // LIFETIME while it waits. It is dropped without a memory access, and its initiator times out.
+  task automatic run_target_age();
+    ep_burst slow, dropped, passing[$];
+    logic [31:0] slow_line;
+    longint deadline, due;
+    slow_line = 32'h0060_8000;
+    cfg.timeout = 20'd3000;
+    cfg.lifetime = 16'd1000;
+    set_directed_knobs();
+    memories[1].slow_lines[longint'({node_of(1), slow_line[31:6]})] = 1500;
+
+    slow = send_single(0, 1, IdB, 1, slow_line, 0);
+    deadline = now + 2000;
+    while (!slow.lines[0].executed && now < deadline) @(posedge clk);
+    dropped = send_single(2, 1, IdC, 1, slow_line, 1);
+    net.expect_drop.push_back(dropped.lines[0]);
+    for (int i = 0; i < 16; i++)
+    passing.push_back(send_single((i % 2) * 2, i % 3 != 0, Ids[i % 4], 1, 32'h0070_0000 + 32'(64 * i), i % 2));
+    wait_executed(passing, 1200);
+    wait_idle(0);
+
+    // Its age reaches LIFETIME at this cycle, and the endpoint may leave 8 cycles uncounted
+    due = dropped.lines[0].arrival_head_time + longint'(cfg.lifetime) - longint'(dropped.lines[0].arrival_age);
+    $display("targetage: slow write at the memory from %0d to %0d, held write at the target at %0d with age %0d, due at %0d, dropped at %s, answered %0d at %0d",
+             slow.lines[0].executed_time, slow.lines[0].answered_time, dropped.lines[0].arrival_head_time,
+             dropped.lines[0].arrival_age, due, times(drop_times[1]), dropped.lines[0].observed_resp,
+             dropped.done_time);
+    if (drop_times[1].size() != 1 || drop_times[1][0] < due || drop_times[1][0] > due + 8 + EventSlack)
+      fail($sformatf("held write dropped at %s, its age reached LIFETIME at %0d", times(drop_times[1]), due));
+    else pass_check();
+    if (dropped.lines[0].observed_resp != int'(RespSlverr)) fail("write held past LIFETIME not answered SLVERR");
+    else pass_check();
+    if (drop_times[1].size() != 0) check_passed(passing, drop_times[1][0], "the held write's drop");
+    check_code(slow, "slow write");
   endtask
 
   task automatic run_scenario(string scenario);
@@ -472,6 +873,11 @@ module tb;
         end
         wait_idle(0);
       end
+
+      "throughput": run_throughput(bursts);
+      "pass": run_pass();
+      "heldtimeout": run_held_timeout($test$plusargs("never") ? 1 : ($test$plusargs("lost") ? 2 : 0));
+      "targetage": run_target_age();
 
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
