@@ -170,7 +170,8 @@ throughput               Every master offers one-line bursts (two 32-byte beats,
                          and peak), the mean latency from AXI handshake to response, the writes issued while an
                          older write of their ID to their line was open, and the writes sent behind a younger write
                          of their initiator (the holds seen at the injection port). It must reach 0.8 of the bound
-                         that its own traffic sets on the busiest terminal link at one flit per cycle.
+                         that its own traffic sets on the busiest terminal link at one flit per cycle. With
+                         ``+absolute`` every master must also carry 0.8 lines per cycle.
 pass                     Write W1 of ID a to line L is answered by the memory, and its response is kept in the
                          network. W2 of ID a to L follows, then 48 reads and writes of four IDs to other lines, a read
                          of L by ID a, a write of L by ID b and, in the middle, W3 of ID a to L. Every request behind
@@ -180,21 +181,35 @@ pass                     Write W1 of ID a to line L is answered by the memory, a
                          write of another initiator that the memory answers after 1,500 cycles, and the 31 requests
                          that reach the target after the held write must reach the memory before it.
 heldtimeout              As in pass, with ``TIMEOUT`` 3,000 and ``LIFETIME`` 2,000, but W1's response comes back
-                         1,736 cycles after the latest timeout of its entry (``+never``: it is lost). W1 must end in
-                         SLVERR and its response must count as late. W2 is held for longer than ``TIMEOUT`` and must
-                         not time out. It must leave after W1's timeout with an age counted from its release, reach
-                         memory and be answered OKAY, and the timeout count must be one. The requests behind W2 must
-                         reach memory before W1's timeout, and a later write and read of L must work normally.
+                         1,736 cycles after the latest timeout of its entry and must count as late. With ``+never``
+                         it is lost, and with ``+lost`` W1's request is kept in the network past that point, so the
+                         target must drop it for age. W1 must end in SLVERR. W2 is held for longer than ``TIMEOUT``
+                         and must not time out. It must leave after W1's timeout with an age counted from its
+                         release, reach memory and be answered OKAY, and the timeout count must be one. The
+                         requests behind W2 must reach memory before W1's timeout, and a later write and read of L
+                         must work normally.
 targetage                With ``LIFETIME`` 1,000, a write held at the target behind a write that the memory answers
-                         after 1,500 cycles must be dropped when it would issue, after that answer, without a memory
-                         access, and time out at its initiator. The 16 requests behind it must reach the memory first.
+                         after 1,500 cycles must be dropped without a memory access in the cycle its age reaches
+                         ``LIFETIME`` (up to 12 cycles later, for the cycles the endpoint may leave uncounted and the
+                         event pin), and its initiator must time out. The 16 requests behind it must reach the
+                         memory first.
 =======================  ==========================================================================================
 
-The requirement behind the throughput run asked for 0.8 lines per cycle per master, which one terminal
+The change that brought the set-aside writes asked for 0.8 lines per cycle per master, which one terminal
 link cannot carry. A line costs 2 request flits on average (read 1, write 3) and 2 response flits (read 3,
 write 1), so an initiator whose links carry nothing else is bound to 0.5 lines per cycle by its ejection
-link, and to 0.25 when every endpoint both issues and serves, as in this run. The run therefore checks the
-fraction of its own bound and prints the absolute figures beside it.
+link, and to 0.25 when every endpoint both issues and serves, as in this run. The plain run therefore
+checks the fraction of its own bound, and the ``+absolute`` run keeps the original figure and is listed in
+``dv/expected_fail.txt``.
+
+The checks were seen to fail as follows. On the RTL before the change, throughput reached 15% of its bound,
+the requests behind the held write reached memory after it in pass (at the initiator and at the target)
+and after the first timeout in heldtimeout, and targetage dropped every request behind the held write. On
+copies of the testbench with a planted fault, the second write of pass or heldtimeout sent to another line
+was caught as sent before the first completed, a B order swapped in the master model was caught, a first
+response that was not held left heldtimeout without its timeout, and a target memory that was not slow left
+targetage without its drop. The third write's order in pass and the age of the released write in
+heldtimeout were not seen to fail.
 
 ep_target_netif drives the target side and network interface with request packets and a memory model that
 answers out of order with random backpressure and error codes. With ``+mem_interleave`` the memory model

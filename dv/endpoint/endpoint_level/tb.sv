@@ -285,9 +285,11 @@ module tb;
     end
   endtask
 
-  // Full offered load of one-line bursts with a long response path
-  task automatic run_throughput(int bursts);
-    int warmup, span, delay, lines, busiest, in_start[NumEndpoints], out_start[NumEndpoints];
+  // Full offered load of one-line bursts with a long response path. The run must keep its busiest
+  // terminal link 80% busy. With +absolute every master must also carry 0.8 lines per cycle, which
+  // is above what one terminal link can carry for this traffic.
+  task automatic run_throughput(int bursts, bit absolute);
+    int warmup, span, delay, lines, busiest, link_in[NumEndpoints], link_out[NumEndpoints];
     int flits, conflicts, overtaken, open_peak;
     longint open_sum, latency_sum, cycles;
     real rate, bound;
@@ -317,8 +319,8 @@ module tb;
     repeat (warmup) @(posedge clk);
     for (int e = 0; e < NumEndpoints; e++) begin
       masters[e].start_window();
-      in_start[e]  = net.link_in[e];
-      out_start[e] = net.link_out[e];
+      link_in[e]  = net.link_in[e];
+      link_out[e] = net.link_out[e];
     end
     repeat (span) @(posedge clk);
     busiest = 0;
@@ -327,9 +329,11 @@ module tb;
       masters[e].measuring = 0;
       if (masters[e].bursts_left == 0) fail($sformatf("master %0d ran out of bursts inside the window", e));
       masters[e].stop_offering();
-      flits += net.link_in[e] - in_start[e];
-      if (net.link_in[e] - in_start[e] > busiest) busiest = net.link_in[e] - in_start[e];
-      if (net.link_out[e] - out_start[e] > busiest) busiest = net.link_out[e] - out_start[e];
+      link_in[e]  = net.link_in[e] - link_in[e];
+      link_out[e] = net.link_out[e] - link_out[e];
+      flits += link_in[e];
+      if (link_in[e] > busiest) busiest = link_in[e];
+      if (link_out[e] > busiest) busiest = link_out[e];
     end
     wait_idle(0);
 
@@ -354,8 +358,11 @@ module tb;
                masters[e].window_lines, real'(masters[e].window_lines) / real'(cycles),
                real'(masters[e].open_sum) / real'(cycles), masters[e].open_peak,
                real'(masters[e].latency_sum) / real'((masters[e].window_lines > 0) ? masters[e].window_lines : 1));
-      $display("link %0d: %.3f flits per cycle in, %.3f out", e, real'(net.link_in[e] - in_start[e]) / real'(cycles),
-               real'(net.link_out[e] - out_start[e]) / real'(cycles));
+      $display("link %0d: %.3f flits per cycle in, %.3f out", e, real'(link_in[e]) / real'(cycles),
+               real'(link_out[e]) / real'(cycles));
+      if (absolute && real'(masters[e].window_lines) < 0.8 * real'(cycles))
+        fail($sformatf("master %0d: %.3f lines per cycle, at least 0.8 required", e,
+                       real'(masters[e].window_lines) / real'(cycles)));
     end
     rate  = real'(lines) / real'(cycles);
     bound = real'(lines) / real'((busiest > 0) ? busiest : 1);
@@ -874,7 +881,7 @@ module tb;
         wait_idle(0);
       end
 
-      "throughput": run_throughput(bursts);
+      "throughput": run_throughput(bursts, $test$plusargs("absolute"));
       "pass": run_pass();
       "heldtimeout": run_held_timeout($test$plusargs("never") ? 1 : ($test$plusargs("lost") ? 2 : 0));
       "targetage": run_target_age();
