@@ -69,6 +69,7 @@ models of the endpoint ordering protocol) run outside CI.
 | Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.815 flits per port per cycle (0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
 | Accepted throughput of one router, one VC per class | none for one router (reported) | 0.715 flits per port per cycle (0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
+| Endpoint line rate, one-line bursts (half reads, 16 IDs) at full load with a 400-cycle response path | 0.8 lines per cycle per master, and at least 0.8 of the terminal link bound of the traffic | 0.254 lines per cycle per master (0.8 missed, above the bound of 0.254), 99.8% of the bound, 164 lines in flight per master on average (peak 197), mean latency 647 cycles | `make test TESTS=endpoint_level` (throughput) |
 | Setup slack, whole cj_router (4,220,556 cells from Yosys, 4,875,237 after repair_design of every module) | no negative slack at 2,604 ps | missed by 79 ps: 150 of 769,812 endpoints fail (total -4,925 ps), in the crossbar's sequence registers, and the worst path of both failing kinds starts at the receive pins (`rx_flit_i`, 1,042 ps outside the block); next worst +47 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +72 ps on the credit managers' pool counts, the clock enables at the gates +981 ps | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Setup slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met on every register and pin path, worst +58 ps (`idle_time_i` into the output port's clock enable) | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
@@ -122,3 +123,5 @@ testing or reading the RTL, with its reason.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
 - The endpoint figures of the timing table predate the set-aside FIFO and the held target writes (two searches of 512 signatures, exact line compares over the target table, four held slots), and cj_endpoint has not been synthesized since.
 - How often a write is set aside for a fold collision alone is not measured. The 0.78% in the specification is computed for uniformly distributed lines.
+- endpoint_level throughput with `+absolute` fails. The 0.8 lines per cycle per master asked for with the set-aside writes is more than one terminal link carries for half reads and half writes of whole lines (0.25 per master when every endpoint also serves as a target, 0.5 when its links carry nothing else). The plain run checks 0.8 of the bound instead. The run is listed in `dv/expected_fail.txt`.
+- Two checks of the held-write runs of endpoint_level were not seen to fail (the third write's order in pass, the age of a released write in heldtimeout), and no endpoint_level run fills the set-aside FIFO or the held store at the target or sets a write aside for a fold collision.
