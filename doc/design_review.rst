@@ -286,7 +286,7 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
        held write reaches memory.
      - A held write keeps aging in its slot, and the oldest is dropped without a memory access or response
        once its age reaches ``LIFETIME``, counted in ``LIFETIME_DROPS``.
-     - ep_target_netif (held_aged phase)
+     - ep_target_netif (held_aged phase), endpoint_level (targetage run)
    * - H3
      - high
      - With the timeout and age counted from allocation, a write held longer than ``LIFETIME`` behind a slow
@@ -297,7 +297,7 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
      - A set-aside entry is held in the tracking table, which the sweep and the response check skip, and its
        issue epoch is written at the release. Its timeout and age start there, and nothing is cancelled.
      - track_reorder (one line, one ID, lost writes: writes held for longer than the timeout are answered
-       OKAY)
+       OKAY), endpoint_level (heldtimeout runs)
    * - H4
      - medium
      - The request side's clock gate closes when the split is idle and no packet waits, with a write set
@@ -324,7 +324,7 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
      - A write held at the target has its data flits in the request stream, in front of the next packet, and
        nowhere to put them, so nothing can pass it.
      - Four held slots keep the head fields and data of held writes. A full set stops the request stream.
-     - ep_target_netif (mixed phase: writes held and passed)
+     - ep_target_netif (mixed phase: writes held and passed), endpoint_level (pass run, target part)
    * - H8
      - low
      - A new write has issued AW and its first W beat waits for WREADY. If the held head then issued AW
