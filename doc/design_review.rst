@@ -312,7 +312,8 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
      - The ID is compared exactly and only the line is folded, so false holds are only between writes of one
        ID. The specification gives the rate and a colliding pair.
      - not covered by a measurement of false holds. track_reorder runs with a 4-bit fold, so its random runs
-       hold many writes falsely
+       hold many writes falsely, and endpoint_level (setaside run) holds the colliding pair of the
+       specification
    * - H6
      - medium
      - The throughput target of 0.8 lines per cycle for half reads and half writes of whole lines is above

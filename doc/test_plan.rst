@@ -162,7 +162,7 @@ configuration, models and end checks with endpoint_level through ``ep_bench_pkg`
 
 The network model also predicts lifetime drops. A request whose age on the link has reached ``LIFETIME``
 must be dropped by its target, one within 256 cycles of it may be, and the ``event_lifetime_drop_o`` count
-must fall between the two. Five endpoint_level runs aim at the same-line write hold:
+must fall between the two. Seven endpoint_level runs aim at the same-line write hold:
 
 =======================  ==========================================================================================
 Run                      Stimulus and checks
@@ -198,6 +198,11 @@ targetage                With ``LIFETIME`` 1,000, a write held at the target beh
                          ``LIFETIME`` (up to 12 cycles later, for the cycles the endpoint may leave uncounted and the
                          event pin), and its initiator must time out. The 16 requests behind it must reach the
                          memory first.
+setaside                 A write of ID a to line 0x10000 behind an open write of ID a to line 0x00001 (equal folds)
+                         must stay set aside while a write of ID a to another fold and one of ID b to the same line
+                         pass it. Then nine IDs each get an open write and a second write to its line, and a write
+                         of a tenth ID behind them must not leave for 800 cycles, because the FIFO holds 8. Once
+                         the oldest open write is answered, it must leave.
 =======================  ==========================================================================================
 
 The change that brought the set-aside writes asked for 0.8 lines per cycle per master, which one terminal
@@ -210,11 +215,12 @@ checks the fraction of its own bound, and the ``+absolute`` run keeps the origin
 The checks were seen to fail as follows. On the RTL before the change, throughput reached 15% of its bound,
 the requests behind the held write reached memory after it in pass (at the initiator and at the target)
 and after the first timeout in heldtimeout, and targetage dropped every request behind the held write. On
-copies of the testbench with a planted fault, the second write of pass or heldtimeout sent to another line
-was caught as sent before the first completed, a B order swapped in the master model was caught, a first
-response that was not held left heldtimeout without its timeout, and a target memory that was not slow left
-targetage without its drop. The third write's order in pass and the age of the released write in
-heldtimeout were not seen to fail.
+copies of the testbench with a planted fault, the second write of pass or heldtimeout and the third write
+of pass sent to another line were caught as sent before the write ahead of them completed, a B order
+swapped in the master model was caught, a first response that was not held left heldtimeout without its
+timeout, a target memory that was not slow left targetage without its drop, and in setaside a write of
+another fold taken for the twin and a FIFO left one short of full were caught. The age of the released
+write in heldtimeout was not seen to fail.
 
 ep_target_netif drives the target side and network interface with request packets and a memory model that
 answers out of order with random backpressure and error codes. With ``+mem_interleave`` the memory model

@@ -677,6 +677,65 @@ module tb;
     check_code(slow, "slow write");
   endtask
 
+  // Set-aside FIFO limits: a write of another line whose fold matches is held, one that differs
+  // passes, and with 8 writes set aside the ninth stops the write stream
+  task automatic run_set_aside();
+    ep_burst first, twin, other, foreign, blockers[$], held[$], stuck;
+    longint deadline;
+    set_directed_knobs();
+
+    // Lines 0x00001 and 0x10000 of one node have equal folds
+    first = send_single(0, 1, IdA, 1, 32'h0000_0040, 0);
+    net.hold_lines.push_back(first.lines[0]);
+    deadline = now + 2000;
+    while (!first.lines[0].response_seen && now < deadline) @(posedge clk);
+    twin = send_single(0, 1, IdA, 1, 32'h0040_0000, 0);
+    other = send_single(0, 1, IdA, 1, 32'h0040_0040, 0);
+    foreign = send_single(0, 1, IdB, 1, 32'h0040_0000, 1);
+    wait_executed('{other, foreign}, 1500);
+    repeat (200) @(posedge clk);
+    if (twin.lines[0].sent || !other.lines[0].executed || !foreign.lines[0].executed)
+      fail($sformatf("write with the same fold sent at %0d, others written at %0d and %0d",
+                     twin.lines[0].sent ? twin.lines[0].sent_time : -1, other.lines[0].executed_time,
+                     foreign.lines[0].executed_time));
+    else pass_check();
+    net.release_held(first.lines[0], 0);
+    wait_done(twin, 2000, "write with the same fold");
+    if (!twin.lines[0].sent || twin.lines[0].sent_time <= first.lines[0].delivered_time)
+      fail($sformatf("write with the same fold sent at %0d, first response back at %0d", twin.lines[0].sent_time,
+                     first.lines[0].delivered_time));
+    else pass_check();
+
+    // Nine IDs with an open write each, then a second write of each to its line
+    for (int k = 0; k < 9; k++) begin
+      blockers.push_back(send_single(0, 1, 8'h10 + 8'(k), 1, 32'h0030_0000 + 32'(64 * k), 0));
+      net.hold_lines.push_back(blockers[k].lines[0]);
+    end
+    deadline = now + 2000;
+    foreach (blockers[k]) while (!blockers[k].lines[0].response_seen && now < deadline) @(posedge clk);
+    for (int k = 0; k < 9; k++) held.push_back(send_single(0, 1, 8'h10 + 8'(k), 1, 32'h0030_0000 + 32'(64 * k), 1));
+    stuck = send_single(0, 1, 8'h77, 1, 32'h0031_0000, 0);
+    repeat (800) @(posedge clk);
+    if (stuck.lines[0].sent)
+      fail($sformatf("write behind a full set-aside FIFO sent at %0d", stuck.lines[0].sent_time));
+    else pass_check();
+
+    // The oldest blocker completes, so the FIFO drains by one and the stream moves
+    net.release_held(blockers[0].lines[0], 0);
+    deadline = now + 1000;
+    while (!stuck.lines[0].sent && now < deadline) @(posedge clk);
+    if (!stuck.lines[0].sent || !held[0].lines[0].sent || stuck.lines[0].sent_time <= blockers[0].lines[0].delivered_time)
+      fail($sformatf("write behind the full FIFO sent at %0d, first set-aside write at %0d, its blocker answered at %0d",
+                     stuck.lines[0].sent_time, held[0].lines[0].sent_time, blockers[0].lines[0].delivered_time));
+    else pass_check();
+    for (int k = 1; k < 9; k++) net.release_held(blockers[k].lines[0], 0);
+    wait_idle(0);
+    foreach (held[k])
+    if (!held[k].lines[0].sent || held[k].lines[0].sent_time <= blockers[k].lines[0].delivered_time)
+      fail($sformatf("second write of ID %h sent at %0d, its first answered at %0d", held[k].ax.id,
+                     held[k].lines[0].sent_time, blockers[k].lines[0].delivered_time));
+  endtask
+
   task automatic run_scenario(string scenario);
     int bursts;
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 300;
@@ -885,6 +944,7 @@ module tb;
       "pass": run_pass();
       "heldtimeout": run_held_timeout($test$plusargs("never") ? 1 : ($test$plusargs("lost") ? 2 : 0));
       "targetage": run_target_age();
+      "setaside": run_set_aside();
 
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase

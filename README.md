@@ -124,4 +124,4 @@ testing or reading the RTL, with its reason.
 - The endpoint figures of the timing table predate the set-aside FIFO and the held target writes (two searches of 512 signatures, exact line compares over the target table, four held slots), and cj_endpoint has not been synthesized since.
 - How often a write is set aside for a fold collision alone is not measured. The 0.78% in the specification is computed for uniformly distributed lines.
 - endpoint_level throughput with `+absolute` fails. The 0.8 lines per cycle per master asked for with the set-aside writes is more than one terminal link carries for half reads and half writes of whole lines (0.25 per master when every endpoint also serves as a target, 0.5 when its links carry nothing else). The plain run checks 0.8 of the bound instead. The run is listed in `dv/expected_fail.txt`.
-- Two checks of the held-write runs of endpoint_level were not seen to fail (the third write's order in pass, the age of a released write in heldtimeout), and no endpoint_level run fills the set-aside FIFO or the held store at the target or sets a write aside for a fold collision.
+- The age check of a released write in endpoint_level heldtimeout was not seen to fail, and no endpoint_level run fills the held store at the target.
