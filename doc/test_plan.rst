@@ -703,7 +703,7 @@ Mutant   Design                                      Configuration              
 M014     cj_switch_alloc with its cj_sa_input_pick   4 ports, 2 VCs, one row of the     a valid pick has the same speculation flag  proved
          instances                                   crossbar                           in both copies
 M023     cj_ep_initiator (request side, tracking     16 tracking entries, 16 reorder    while the word counters differ, no packet   waived
-         table, reorder buffer, clock gates)         lines, 8 filter buckets            is accepted, no head waits in the receive
+         table, reorder buffer, clock gates)         lines, 4 set-aside entries         is accepted, no head waits in the receive
                                                                                         register and the reorder bellow is empty
 M028     cj_regs with its counters                   product                            none                                        proved
 =======  ==========================================  =================================  ==========================================  ============
@@ -865,6 +865,7 @@ Cover point                            Hit when
 ``track_set_aside_full``               a write that must be set aside waits for a full set-aside FIFO
 ``track_line_passes_held_write``       a line request goes to the packet queue while a write is set aside
 ``track_release_meets_line``           a set-aside write is released while a line waits in the decide register
+``track_release_at_sweep_read``        a set-aside write is released in the cycle the sweep reads its epoch
 ``track_generation_wrap``              an entry is allocated with generation 0 after its last generation
 ``reorder_multi_line_out_of_order``    a read burst of several lines completes before an older burst of another ID
 ``reorder_r_stalled_b_ready``          R is held by backpressure while B is taken
