@@ -162,7 +162,7 @@ configuration, models and end checks with endpoint_level through ``ep_bench_pkg`
 
 The network model also predicts lifetime drops. A request whose age on the link has reached ``LIFETIME``
 must be dropped by its target, one within 256 cycles of it may be, and the ``event_lifetime_drop_o`` count
-must fall between the two. Seven endpoint_level runs aim at the same-line write hold:
+must fall between the two. Eight runs of five endpoint_level scenarios aim at the same-line write hold:
 
 =======================  ==========================================================================================
 Run                      Stimulus and checks

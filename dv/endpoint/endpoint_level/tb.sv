@@ -379,7 +379,7 @@ module tb;
     else pass_check();
   endtask
 
-  // Bursts of the directed scenarios, one a cycle at most per master
+  // One-beat bursts of the directed scenarios
   function automatic ep_burst make_directed(int master, bit write, logic [7:0] id, int target, logic [31:0] offset,
                                             bit upper);
     return masters[master].make_single(write, int'(id), target, offset, upper);
