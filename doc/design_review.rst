@@ -289,7 +289,7 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
        held write reaches memory.
      - A held write keeps aging in its slot, and the oldest is dropped without a memory access or response
        once its age reaches ``LIFETIME``, counted in ``LIFETIME_DROPS``.
-     - ep_target_netif (held_aged phase)
+     - ep_target_netif (held_aged phase), endpoint_level (targetage run)
    * - H3
      - high
      - With the timeout and age counted from allocation, a write held longer than ``LIFETIME`` behind a slow
@@ -300,7 +300,7 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
      - A set-aside entry is held in the tracking table, which the sweep and the response check skip, and its
        issue epoch is written at the release. Its timeout and age start there, and nothing is cancelled.
      - track_reorder (one line, one ID, lost writes: writes held for longer than the timeout are answered
-       OKAY)
+       OKAY), endpoint_level (heldtimeout runs)
    * - H4
      - medium
      - The request side's clock gate closes when the split is idle and no packet waits, with a write set
@@ -315,7 +315,8 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
      - The ID is compared exactly and only the line is folded, so false holds are only between writes of one
        ID. The specification gives the rate and a colliding pair.
      - not covered by a measurement of false holds. track_reorder runs with a 4-bit fold, so its random runs
-       hold many writes falsely
+       hold many writes falsely, and endpoint_level (setaside run) holds the colliding pair of the
+       specification
    * - H6
      - medium
      - The throughput target of 0.8 lines per cycle for half reads and half writes of whole lines is above
@@ -327,7 +328,7 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
      - A write held at the target has its data flits in the request stream, in front of the next packet, and
        nowhere to put them, so nothing can pass it.
      - Four held slots keep the head fields and data of held writes. A full set stops the request stream.
-     - ep_target_netif (mixed phase: writes held and passed)
+     - ep_target_netif (mixed phase: writes held and passed), endpoint_level (pass run, target part)
    * - H8
      - low
      - A new write has issued AW and its first W beat waits for WREADY. If the held head then issued AW

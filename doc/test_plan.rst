@@ -168,6 +168,68 @@ memory latencies of up to 120 and 300 cycles. The decode-error run must see AW a
 decode errors, and counts each of them. endpoint_power shares its
 configuration, models and end checks with endpoint_level through ``ep_bench_pkg``.
 
+The network model also predicts lifetime drops. A request whose age on the link has reached ``LIFETIME``
+must be dropped by its target, one within 256 cycles of it may be, and the ``event_lifetime_drop_o`` count
+must fall between the two. Eight runs of five endpoint_level scenarios aim at the same-line write hold:
+
+=======================  ==========================================================================================
+Run                      Stimulus and checks
+=======================  ==========================================================================================
+throughput               Every master offers one-line bursts (two 32-byte beats, half reads and half writes, 16 IDs,
+                         256 lines per ID) at full load. The network model keeps each response for 400 cycles after
+                         the target has sent it and returns the target's credits at once, so the initiator's
+                         tracking table must cover the round trip while the target's 64 entries never see it. Over
+                         6,000 cycles after 3,000 of warm-up the run reports lines per cycle, lines in flight (mean
+                         and peak), the mean latency from AXI handshake to response, the writes issued while an
+                         older write of their ID to their line was open, and the writes sent behind a younger write
+                         of their initiator (the holds seen at the injection port). It must reach 0.8 of the bound
+                         that its own traffic sets on the busiest terminal link at one flit per cycle. With
+                         ``+absolute`` every master must also carry 0.8 lines per cycle.
+pass                     Write W1 of ID a to line L is answered by the memory, and its response is kept in the
+                         network. W2 of ID a to L follows, then 48 reads and writes of four IDs to other lines, a read
+                         of L by ID a, a write of L by ID b and, in the middle, W3 of ID a to L. Every request behind
+                         W2 must reach its memory port before W2, W2 must leave the initiator only after W1's response
+                         has reached it, and W3 only after W2's. A write of ID a behind W2 that its memory answers
+                         SLVERR catches a B out of AXI order. A second part holds a write at the target behind a
+                         write of another initiator that the memory answers after 1,500 cycles, and the 31 requests
+                         that reach the target after the held write must reach the memory before it.
+heldtimeout              As in pass, with ``TIMEOUT`` 3,000 and ``LIFETIME`` 2,000, but W1's response comes back
+                         1,736 cycles after the latest timeout of its entry and must count as late. With ``+never``
+                         it is lost, and with ``+lost`` W1's request is kept in the network past that point, so the
+                         target must drop it for age. W1 must end in SLVERR. W2 is held for longer than ``TIMEOUT``
+                         and must not time out. It must leave after W1's timeout with an age counted from its
+                         release, reach memory and be answered OKAY, and the timeout count must be one. The
+                         requests behind W2 must reach memory before W1's timeout, and a later write and read of L
+                         must work normally.
+targetage                With ``LIFETIME`` 1,000, a write held at the target behind a write that the memory answers
+                         after 1,500 cycles must be dropped without a memory access in the cycle its age reaches
+                         ``LIFETIME`` (up to 12 cycles later, for the cycles the endpoint may leave uncounted and the
+                         event pin), and its initiator must time out. The 16 requests behind it must reach the
+                         memory first.
+setaside                 A write of ID a to line 0x10000 behind an open write of ID a to line 0x00001 (equal folds)
+                         must stay set aside while a write of ID a to another fold and one of ID b to the same line
+                         pass it. Then nine IDs each get an open write and a second write to its line, and a write
+                         of a tenth ID behind them must not leave for 800 cycles, because the FIFO holds 8. Once
+                         the oldest open write is answered, it must leave.
+=======================  ==========================================================================================
+
+The change that brought the set-aside writes asked for 0.8 lines per cycle per master, which one terminal
+link cannot carry. A line costs 2 request flits on average (read 1, write 3) and 2 response flits (read 3,
+write 1), so an initiator whose links carry nothing else is bound to 0.5 lines per cycle by its ejection
+link, and to 0.25 when every endpoint both issues and serves, as in this run. The plain run therefore
+checks the fraction of its own bound, and the ``+absolute`` run keeps the original figure and is listed in
+``dv/expected_fail.txt``.
+
+The checks were seen to fail as follows. On the RTL before the change, throughput reached 15% of its bound,
+the requests behind the held write reached memory after it in pass (at the initiator and at the target)
+and after the first timeout in heldtimeout, and targetage dropped every request behind the held write. On
+copies of the testbench with a planted fault, the second write of pass or heldtimeout and the third write
+of pass sent to another line were caught as sent before the write ahead of them completed, a B order
+swapped in the master model was caught, a first response that was not held left heldtimeout without its
+timeout, a target memory that was not slow left targetage without its drop, and in setaside a write of
+another fold taken for the twin and a FIFO left one short of full were caught. The age of the released
+write in heldtimeout was not seen to fail.
+
 ep_target_netif drives the target side and network interface with request packets and a memory model that
 answers out of order with random backpressure and error codes. With ``+mem_interleave`` the memory model
 also interleaves the read data of up to eight IDs beat by beat. With ``+park`` a later phase fills the whole
