@@ -5,3 +5,4 @@ syn/cj_syn_alloc.sv
 syn/cj_syn_drain.sv
 syn/cj_syn_switch.sv
 syn/cj_syn_inject.sv
+syn/cj_syn_router8.sv

@@ -1259,6 +1259,72 @@ module tb;
     if (board.filler_flits == 0) board.error("no filler flit left the router");
   endtask
 
+
+  // Port record for the gate-level power run: inputs and outputs of every cycle from reset,
+  // sampled at the falling edge, with the measured window marked
+  int record_fd;
+  bit record_window;
+
+  always @(negedge clk) begin
+    if (record_fd != 0)
+      $fdisplay(record_fd, "%b %b %h %h %h %h %h %h %h %h %h %b", record_window, rst_n, cfg, rx_flit, tx_credit,
+                tx_sleep_ack, link_up, rx_credit, tx_flit, tx_sleep_req, link_ready, drained);
+  end
+
+  // Activity for the power run. With a load, every input sends on that share of its cycles,
+  // uniform random over the outputs, and the window sits in the steady state. Without one, a
+  // short burst drains and the window opens once every link sleeps.
+  task automatic run_power();
+    int load;
+    int warmup;
+    int window;
+    int window_flits;
+    load   = 50;
+    warmup = 500;
+    window = 1000;
+    void'($value$plusargs("load=%d", load));
+    void'($value$plusargs("warmup=%d", warmup));
+    void'($value$plusargs("window=%d", window));
+    quiet_links();
+    if (load == 0) begin
+      run_random(0);
+      while (tx_sleep_ack != '1) wait_cycles(1);
+    end else begin
+      int outs[$];
+      for (int p = 0; p < NumPorts; p++) begin
+        setting[p].send_percent = load;
+        if (enabled(p)) outs.push_back(p);
+      end
+      for (int n = 0; n < packets_per_port; n++)
+        foreach (outs[i]) begin
+          int out_port;
+          do out_port = outs[$urandom%outs.size()]; while (out_port == outs[i] && outs[i] == Cfg.loop_port);
+          push(make_packet(outs[i], out_port, 0));
+        end
+      wait_cycles(warmup);
+    end
+
+    window_flits = 0;
+    record_window <= 1'b1;
+    for (int cycle_index = 0; cycle_index < window; cycle_index++) begin
+      @(negedge clk);
+      window_flits += $countones(tx_flit_valids());
+      for (int p = 0; p < NumPorts; p++)
+        if (load != 0 && enabled(p) && pending_flits(p) == 0)
+          board.error($sformatf("port %0d ran out of packets in the window", p));
+    end
+    record_window <= 1'b0;
+    $display("power window: load %0d%%, %0d cycles, %0d flits out, %0.3f flits per port per cycle", load, window,
+             window_flits, real'(window_flits) / real'(NumPorts * window));
+    if (load != 0 && window_flits == 0) board.error("no flit left in the load window");
+    if (load == 0 && window_flits != 0) board.error("flits left in the idle window");
+    if (load != 0) drain();
+  endtask
+
+  function automatic logic [NumPorts-1:0] tx_flit_valids();
+    for (int p = 0; p < NumPorts; p++) tx_flit_valids[p] = tx_flit[p].valid;
+  endfunction
+
   // Cycle watchdog
   initial begin
     max_cycles = 200000;
@@ -1290,6 +1356,13 @@ module tb;
     num_routers = NumPorts == 32 ? 16 : 4;
     void'($value$plusargs("groups=%d", num_groups));
     void'($value$plusargs("routers=%d", num_routers));
+    begin
+      string record_name;
+      if ($value$plusargs("record=%s", record_name)) begin
+        record_fd = $fopen(record_name, "w");
+        if (record_fd == 0) $fatal(1, "cannot open %s", record_name);
+      end
+    end
 
     configure(num_groups, num_routers);
     if (scenario == "drop") begin
@@ -1344,6 +1417,7 @@ module tb;
       "overlap": run_overlap();
       "gap": run_gap();
       "filler": run_filler();
+      "power": run_power();
 
       "quiet": run_quiet();
       "stall": run_stall();
