@@ -50,6 +50,10 @@ netlist:
 model:
 	@scripts/model.sh $(BUILD)/model
 
+# Idle against loaded dynamic power of one eight-port router, from a gate-level Icarus replay
+power:
+	@scripts/power.sh $(BUILD)/power
+
 mutants:
 ifdef MUTANTS_IN_TEST
 	@echo "mutants: run and reported by make test"
