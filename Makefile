@@ -17,7 +17,7 @@ export CCACHE_NOHASHDIR := 1
 
 # The check scripts run their work as sub-makes. Under make -j they share its job
 # slots, so make -j8 lint test elab mutants keeps eight jobs busy in all four.
-.PHONY: all lint test test-product elab synth netlist pnr model mutants formal coverage clean
+.PHONY: all lint test test-product elab synth netlist pnr model power mutants formal coverage clean
 
 all: lint test elab
 
