@@ -344,3 +344,39 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
        write that matches the write ahead of it is set aside.
      - track_reorder (every write sent is checked against older writes of its ID and line), assertions
        ``a_direct_clear`` and ``a_release_clear``
+   * - H10
+     - medium
+     - A cluster writes one line of its own memory twice with one ID, once through its node ID and once
+       through terminal 15 of its router. With the node field in the fold and in the target's compare, the
+       two writes are different lines to both checks, so the second is sent at once and may land first.
+     - The fold at the initiator and the line compare at the target use the line's offset in its node
+       (address bits 31:6) and leave the node field out.
+     - group_level (loopback run, the phase that writes one line under both names)
+
+Routing operating point
+-----------------------
+
+This finding comes from the group test's own throughput runs, not from a reviewer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 37 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - U1
+     - medium
+     - Uniform traffic under UGAL-L with ``UGAL_THRESHOLD`` at its reset value of 0. A few flits of
+       difference between two estimates send 22 to 25% of source decisions through an intermediate group
+       (17 to 21% in the remote group models), each doubling its global hops, so UGAL-L and progressive
+       accept less than minimal routing.
+     - The specification gives one operating point (threshold 32, sleep penalty 32), and every throughput
+       run of both patterns and the remote group models program it. At that point group shift under UGAL-L
+       misses its target (32.3% against 40%), because the saturated global link's queue waits in its
+       router's input buffers, which no estimate counts. Counting those flits is an architecture change that
+       has not been made.
+     - group_level (uniform runs under UGAL-L and progressive pass, shift under UGAL-L listed as an
+       expected failure)
