@@ -392,8 +392,11 @@ module tb;
   // An older write from the same ID to the same line must have been sent and have completed at the
   // initiator, by its response or by its timeout. A set-aside write's timeout runs from its release,
   // a few cycles before it is sent.
+  // Writes before a reset are forgotten by the endpoint, so they hold back no later write
+  int write_floor = 0;
+
   function automatic bit write_blocked(LineReq younger);
-    for (int k = younger.order - 1; k >= 0 && k >= younger.order - 400; k--) begin
+    for (int k = younger.order - 1; k >= write_floor && k >= younger.order - 400; k--) begin
       LineReq older = write_lines[k];
       if (older.id == younger.id && older.line == younger.line && !older.checked) begin
         if (!older.sent) return 1;
@@ -796,6 +799,7 @@ module tb;
     all_lines.delete();
     read_sent = read_lines.size();
     write_sent = write_lines.size();
+    write_floor = write_lines.size();
     read_allocated = read_lines.size();
     write_allocated = write_lines.size();
     by_index.delete();
