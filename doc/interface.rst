@@ -488,9 +488,11 @@ Initiator ports
 
 Each AXI burst (INCR, WRAP or FIXED, any size up to 32 bytes, aligned or not) is split into line requests,
 one per 64-byte line touched, where consecutive beats in one line share a request. FIXED bursts make one
-request per beat. Each line request takes a tracking-table entry before it is sent. AR and AW each hold one
-accepted request ahead of the burst being split, so while the table is full the port takes at most one more
-request on each of AR and AW and then stalls (AWREADY or ARREADY low). A read request always fetches the
+request per beat. Each line request takes a tracking-table entry before it is sent, and one line request can
+wait for its entry after the split. AR and AW each hold one accepted request ahead of the burst being split,
+so while the table is full the port takes at most one more request on each of AR and AW and then stalls
+(AWREADY or ARREADY low). With single-line bursts of one ID, at most 517 bursts are then taken and
+unanswered. A read request always fetches the
 whole line. A write request carries the byte mask of the line built from the WSTRB of its beats.
 
 For example, a WRAP read of four 32-byte beats at offset 0x60 wraps at a 128-byte boundary and touches

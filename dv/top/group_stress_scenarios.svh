@@ -292,9 +292,9 @@
 
   // Cluster (0,0) keeps more than 512 line requests of one ID outstanding to a remote group whose memory
   // answers after up to 3,000 cycles and out of order. A node of our group cannot be the target, because
-  // its 64-entry target table and the buffers on the way hold fewer than 512 requests. The table takes 512
-  // and each of AR and AW holds one more burst with one in its split, so no more than 516 single-line
-  // bursts may be taken and unanswered.
+  // its 64-entry target table and the buffers on the way hold fewer than 512 requests. The table takes 512,
+  // one line waits for its entry after the split, and each of AR and AW holds one more burst with one in its
+  // split, so no more than 517 single-line bursts may be taken and unanswered.
   task automatic run_table_full();
     group_master single;
     int peak, ready_low;
@@ -316,7 +316,7 @@
       if (taken >= 512 && (single.req.ar_valid || single.req.aw_valid) && !cl_resp[0][0].ar_ready &&
           !cl_resp[0][0].aw_ready)
         ready_low++;
-      if (taken > 516) begin
+      if (taken > 517) begin
         fail($sformatf("table full: %0d lines taken and unanswered with one ID", taken));
         break;
       end
