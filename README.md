@@ -88,13 +88,13 @@ protocol) run outside CI.
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
-| Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent, at most two waived | 27 of 30 killed, M014 and M028 proved equivalent, M023 waived with its reason | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each | 100% of 2,236 lines and 100% of 910 branches in `rtl/`, 72 of 74 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
+| Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent, at most two waived | 27 of 30 killed, M014 and M028 proved equivalent, M023 waived with its reason (20 in the last full `.ci/run`, and the seven whose test or line changed after it, M017, M018, M020 and M022 to M026, in a run of those rows alone) | `make mutants`, `make formal` |
+| Line and branch coverage of the RTL | at least 90% each | 100% of 2,345 lines and 100% of 987 branches in `rtl/`, 76 of 78 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros and the 4 router_macros runs pass, endpoint_macros 2 of 3 (tablefull fails alike in both variants), endpoint runs with equal seeds print the same output in both | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
 | Gate-level eight-port node (1,094,183 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | not run: Icarus needed more than 9.9 GB to compile the netlist and was stopped for lack of memory twice. The same testbench passes on the RTL in 463 cycles (`make test TESTS=node_rtl`) | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 6 of 6 pass | `make elab` |
-| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 42.5 minutes of wall time and 229 of CPU time, passed (aim missed, see known issues) | `.ci/run` |
+| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 43.4 minutes of wall time and 232 of CPU time. That run failed one track_reorder run and group_level tablefull, so its coverage step did not run, and `make coverage` was run on its results afterwards. Both were fixed in the testbench afterwards (a write from before a reset was still held against later writes, and the table-full bound lacked the line that waits for its entry) and rerun alone, but the final tree has not had a whole `.ci/run` | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
 
 ## Known issues
@@ -103,8 +103,7 @@ Each line is a target missed or not measured, a failing test kept in the suite, 
 testing or reading the RTL, with its reason.
 
 - Group shift under UGAL-L reaches 32.3% at the operating point against 40%, and 39.7% with a threshold of 0, where uniform traffic under UGAL-L falls to 73.2%. The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`.
-- group_level quiet failed because the congestion estimator loads its broadcast copy and progressive table in the first cycle of the idle window, two cycles after the last sleep request rises. The specification now states that settling, and the scenario watches the estimator's loads from two edges after the last handshake change. It also gained a phase with an endpoint's injection credits held in its terminal input. The run has not been repeated since these changes, so it stays in `dv/expected_fail.txt`.
-- group_level linkreset failed with 8 of 169 timeouts unaccounted for. Two causes were found by reading the RTL and the link models: the link guard did not count a packet whose last flit sat in the output port's transmit register as link-up fell (fixed, `make test TESTS=link_guard`), and the testbench judged which packets a node was sending one edge before the node sees link-up fall. The run has not been repeated since these changes, so it stays in `dv/expected_fail.txt`.
+- group_level quiet fails after its checks of power pass. The estimator's settling is now specified, and in the idle window no enable of the four routers rose (0 samples in 5,000 cycles). In the new phase that holds endpoint 0's injection credits in its terminal input behind a stalled memory, the interface's gate stayed closed for all 2,000 cycles. After that phase releases the memory, reads of cluster (0,1) are answered SLVERR where the reference expects OKAY, which has not been traced (the phase's stall against the timeout and lifetime in force is the first suspect). The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
@@ -133,7 +132,6 @@ testing or reading the RTL, with its reason.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
 - CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
 - The link guard's drain hold as link-up falls and the network interface's clock enable, which now takes the credit manager's activity instead of its credit count, have not been through synthesis (cj_syn_drain, cj_syn_inject, cj_endpoint and cj_syn_counters were measured before).
-- The phase of group_level loopback that writes one line through terminal 15 and the node ID has not been run in the group yet. The reference's expectation for it was checked alone: one line gives exactly the later write, the old model took either write or the old value, and a copy planted with two lines fails on the correct memory.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
 - The cj_syn_counters figure of the timing table predates the set-aside FIFO and the held target writes. These grew cj_endpoint from 307,976 to 473,859 cells after repair, most of it in the two searches of 512 signatures in the request side (155,520 cells alone).
