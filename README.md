@@ -136,7 +136,7 @@ testing or reading the RTL, with its reason.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
 - The cj_syn_counters figure of the timing table predates the set-aside FIFO and the held target writes. These grew cj_endpoint from 307,976 to 473,859 cells after repair, most of it in the two searches of 512 signatures in the request side (155,520 cells alone).
 - The request side searches all 512 signatures twice a cycle, for the line entering its decide register and for the set-aside head, which makes it 155,520 of cj_endpoint's 473,859 cells. Keeping the index of the one sent write that blocks the head would remove the second search.
-- No test sends a response that names a set-aside write, and no directed test makes two same-line writes of one ID take their entries in consecutive cycles (the ordering model's case M3); random runs of track_reorder reach the second.
+- No test sends a response that names a set-aside write, and no directed test makes two same-line writes of one ID take their entries in consecutive cycles (the ordering model's case M3).
 - How often a write is set aside for a fold collision alone is not measured. The 0.78% in the specification is computed for uniformly distributed lines.
 - endpoint_level throughput with `+absolute` fails. The 0.8 lines per cycle per master asked for with the set-aside writes is more than one terminal link carries for half reads and half writes of whole lines (0.25 per master when every endpoint also serves as a target, 0.5 when its links carry nothing else). The plain run checks 0.8 of the bound instead. The run is listed in `dv/expected_fail.txt`.
 - The age check of a released write in endpoint_level heldtimeout was not seen to fail, and no endpoint_level run fills the held store at the target.
