@@ -361,6 +361,49 @@ models have no delays, so it checks function and reset, not timing. Icarus propa
 through the cells, so a known output proves the reset reaches every control flop, but an X it reports may
 also come from the models rather than the netlist.
 
+Idle power
+----------
+
+``make power`` measures the idle-power target on one router. A product-size router (4.9 million cells) is far
+beyond a gate-level Icarus run here, so the run uses the eight-port configuration of router_level (terminals 0
+and 1, 512-flit buffers on ports 5 and 6, the loopback on port 7) through the wrapper ``syn/cj_syn_router8.sv``.
+It goes in four steps:
+
+1. ``make synth``'s flow maps and buffers ``cj_syn_router8`` (626,502 cells after repair, 2
+   fakeram7_256x256, 12 fakeram7_64x256 and the register-file tiles of the deep input lists).
+2. router_level runs the scenario ``power`` twice and writes every input and output of the router at each
+   falling clock edge, from reset on, with the measured window marked (``+record``). With ``+load=50`` every
+   input sends on half of its cycles, uniform random over the outputs, and the window of 1,000 cycles opens
+   after 500 cycles of warm-up. With ``+load=0`` a short burst of 80 packets drains, and the window opens once
+   every link acknowledges sleep. The scenario also runs in ``make test`` without the record and checks that
+   no input runs dry in the load window and that no flit leaves in the idle one.
+3. ``dv/power/cj_replay_tb.v`` replays each record on the netlist in Icarus Verilog with the platform's RVT
+   cell models and our macro models, starting from X, at the 2,604 ps clock period. It compares every output
+   with the record from the second cycle after reset (control outputs exactly, flit and credit fields while
+   valid), fails on any difference, and dumps a VCD of the window only.
+4. OpenSTA reads the typical-corner (TT) Liberty files and the macros' views, annotates the VCD and runs
+   ``report_power``. ``scripts/power_summary.py`` compares internal plus switching power of the two windows and
+   fails when a report row is missing or the ratio exceeds 10%.
+
+=============  ================  ================  ================
+Group          Load dynamic      Idle dynamic      Load leakage
+=============  ================  ================  ================
+Sequential     9.00 mW           0.271 mW          0.036 mW
+Combinational  13.62 mW          0.149 mW          0.068 mW
+Clock          1.38 mW           0.007 mW          0.000 mW
+Macro          6.17 mW           0.017 mW          5.16 mW
+Total          30.19 mW          0.444 mW          5.24 mW
+=============  ================  ================  ================
+
+Idle dynamic power is 1.47% of the dynamic power at 50% load, against the target of at most 10%. Both replays
+matched the RTL record on every compared output (1,518 and 1,132 cycles). Most of the idle figure is the
+internal power of the clock-gate cells, whose clock pin toggles in every cycle while their outputs hold.
+
+The figures leave out what the flow adds later. The clock is ideal, so there is no clock tree, and the nets
+have no wire load, because nothing is placed. The macros' power comes from their Liberty views, which are the
+platform's abstract models. The run took about 5 minutes of Icarus for the idle window and 25 for the load
+window (on a loaded machine), and 6 minutes of OpenSTA for each.
+
 Group test
 ----------
 

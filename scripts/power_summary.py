@@ -10,7 +10,7 @@ def read_report(path):
     """Internal, switching and leakage power of each group and the total, in watts."""
     rows = {}
     number = r"([-+0-9.eE]+)"
-    pattern = re.compile(rf"^\s*(\w+)\s+{number}\s+{number}\s+{number}\s+{number}\s*$")
+    pattern = re.compile(rf"^\s*(\w+)\s+{number}\s+{number}\s+{number}\s+{number}(?:\s+[0-9.]+%)?\s*$")
     with open(path) as report:
         for line in report:
             if "Error" in line:

@@ -51,7 +51,7 @@ make lint test elab coverage mutants formal gatecheck
 
 `make synth` (Yosys, OpenROAD repair_design and OpenSTA on the ASAP7 platform), `make pnr` (the OpenROAD
 flow's layout of units of the design at the slow and fast corners), `make netlist` (the gate-level test of
-the synthesized eight-port node in Icarus Verilog) and `make model` (Murphi models of the endpoint ordering
+the synthesized eight-port node in Icarus Verilog), `make power` (idle against loaded power of one router) and `make model` (Murphi models of the endpoint ordering
 protocol) run outside CI.
 
 ## Measured results
@@ -85,6 +85,7 @@ protocol) run outside CI.
 | Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY, the same-line hold change and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
 | Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not measured: no unit has finished its layout (see known issues) | `make pnr` |
+| Idle dynamic power with every link asleep, against 50% uniform load (eight-port router, gate-level Icarus replay, OpenSTA report_power at the typical corner) | at most 10% | 1.47% (0.444 mW against 30.19 mW), ideal clock and no wire load | `make power` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
@@ -116,7 +117,6 @@ testing or reading the RTL, with its reason.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
-- The idle-power run (gate-level activity, report_power at the typical corner) is not set up.
 - make pnr has not finished a unit, so the layout sign-off has no figures. The first runs stopped in clock tree synthesis on hold repair of the input ports (fixed by timing the ports from the clock at the unit's own flops), in global and detailed routing around the shallow buffer's banks in a 100 x 80 um core, and in the flow's macro placer, which had not placed the macros unit's twelve macros after 26 minutes. The macros unit now has a fixed floorplan, and it and the other four units have not been run to the end.
 - make pnr lays out units, not cj_router, cj_endpoint or cj_dfr whole. cj_input_port, cj_ep_track and cj_ep_reorder are not laid out as units, and their macros are laid out only with their wrappers in the macros unit.
 - make pnr lays out the crossbar output at 4 ports (xbar4, one column buffer) as well as at 8 (xbar8), and no simulation test builds the 4-port configuration.
