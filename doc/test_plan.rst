@@ -369,8 +369,8 @@ beyond a gate-level Icarus run here, so the run uses the eight-port configuratio
 and 1, 512-flit buffers on ports 5 and 6, the loopback on port 7) through the wrapper ``syn/cj_syn_router8.sv``.
 It goes in four steps:
 
-1. ``make synth``'s flow maps and buffers ``cj_syn_router8`` (626,502 cells after repair, 2
-   fakeram7_256x256, 12 fakeram7_64x256 and the register-file tiles of the deep input lists).
+1. ``make synth``'s flow maps and buffers ``cj_syn_router8`` (626,502 cells after repair, with the
+   fakeram7 banks of every input port and the register-file tiles of the deep input lists).
 2. router_level runs the scenario ``power`` twice and writes every input and output of the router at each
    falling clock edge, from reset on, with the measured window marked (``+record``). With ``+load=50`` every
    input sends on half of its cycles, uniform random over the outputs, and the window of 1,000 cycles opens
