@@ -58,7 +58,7 @@ done
 # make synth reads the slices only when they are timed, so we elaborate them here to catch a port or
 # parameter of a unit that changed under them
 [ -s syn/slices.f ] || { echo "elab: syn/slices.f missing or empty"; exit 1; }
-mapfile -t slices < <(grep -Eo '^syn/cj_syn_[a-z_]+\.sv' syn/slices.f)
+mapfile -t slices < <(grep -Eo '^syn/cj_syn_[a-z0-9_]+\.sv' syn/slices.f)
 [ ${#slices[@]} -gt 0 ] || { echo "elab: no timing slice in syn/slices.f"; exit 1; }
 for slice in "${slices[@]}"; do
   builds+=("syn/slices.f:$(basename "$slice" .sv)")
