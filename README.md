@@ -94,7 +94,7 @@ protocol) run outside CI.
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros and the 4 router_macros runs pass, endpoint_macros 2 of 3 (tablefull fails alike in both variants), endpoint runs with equal seeds print the same output in both | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
 | Gate-level eight-port node (1,094,183 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | not run: Icarus needed more than 9.9 GB to compile the netlist and was stopped for lack of memory twice. The same testbench passes on the RTL in 463 cycles (`make test TESTS=node_rtl`) | `make netlist` |
-| Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 6 of 6 pass | `make elab` |
+| Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass (cj_syn_router8 alone, after the last full run) | `make elab` |
 | CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 43.4 minutes of wall time and 232 of CPU time. That run failed one track_reorder run and group_level tablefull, so its coverage step did not run, and `make coverage` was run on its results afterwards. Both were fixed in the testbench afterwards (a write from before a reset was still held against later writes, and the table-full bound lacked the line that waits for its entry) and rerun alone, but the final tree has not had a whole `.ci/run` | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
 
