@@ -117,7 +117,7 @@ testing or reading the RTL, with its reason.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
-- make pnr has not finished a unit, so the layout sign-off has no figures. The first runs stopped in clock tree synthesis on hold repair of the input ports (fixed by timing the ports from the clock at the unit's own flops), in global and detailed routing around the shallow buffer's banks in a 100 x 80 um core, and in the flow's macro placer, which had not placed the macros unit's twelve macros after 26 minutes. The macros unit now has a fixed floorplan, and it and the other four units have not been run to the end.
+- make pnr has not finished a unit, so the layout sign-off has no figures. The first runs stopped in clock tree synthesis on hold repair of the input ports (fixed by timing the ports from the clock at the unit's own flops), in global and detailed routing around the shallow buffer's banks in a 100 x 80 um core, and in the flow's macro placer, which had not placed the macros unit's twelve macros after 26 minutes. The macros unit now has a fixed floorplan, and its next run stopped in detailed placement, where one instance (`_12678_`) found no legal site. xbar4 reached detailed routing with about 2,100 violations left in its first pass and had not finished, and the other three units were not started.
 - make pnr lays out units, not cj_router, cj_endpoint or cj_dfr whole. cj_input_port, cj_ep_track and cj_ep_reorder are not laid out as units, and their macros are laid out only with their wrappers in the macros unit.
 - make pnr lays out the crossbar output at 4 ports (xbar4, one column buffer) as well as at 8 (xbar8), and no simulation test builds the 4-port configuration.
 - The fakeram7 and fakeregfile macros have one Liberty view, which make pnr reads at both corners.
