@@ -738,6 +738,17 @@ module tb;
     if (worst > 8) board.error($sformatf("zero-load hop of %0d cycles after the receive cycle exceeds 8", worst));
   endtask
 
+  // Packets from every listed input to outputs drawn uniformly from the list. The loopback never
+  // sends to itself.
+  task automatic push_uniform(int outs[$]);
+    for (int n = 0; n < packets_per_port; n++)
+      foreach (outs[i]) begin
+        int out_port;
+        do out_port = outs[$urandom%outs.size()]; while (out_port == outs[i] && outs[i] == Cfg.loop_port);
+        push(make_packet(outs[i], out_port, 0));
+      end
+  endtask
+
   // Uniform random traffic at full rate on every input. The links send whenever they hold a
   // credit and the downstream buffers drain at once, so the router alone sets the accepted rate.
   task automatic run_throughput();
@@ -762,12 +773,7 @@ module tb;
       if (enabled(p)) outs.push_back(p);
     end
 
-    for (int n = 0; n < packets_per_port; n++)
-      foreach (outs[i]) begin
-        int out_port;
-        do out_port = outs[$urandom%outs.size()]; while (out_port == outs[i] && outs[i] == Cfg.loop_port);
-        push(make_packet(outs[i], out_port, 0));
-      end
+    push_uniform(outs);
 
     wait_cycles(warmup);
     for (int p = 0; p < NumPorts; p++) port_flits[p] = 0;
@@ -1295,12 +1301,7 @@ module tb;
         setting[p].send_percent = load;
         if (enabled(p)) outs.push_back(p);
       end
-      for (int n = 0; n < packets_per_port; n++)
-        foreach (outs[i]) begin
-          int out_port;
-          do out_port = outs[$urandom%outs.size()]; while (out_port == outs[i] && outs[i] == Cfg.loop_port);
-          push(make_packet(outs[i], out_port, 0));
-        end
+      push_uniform(outs);
       wait_cycles(warmup);
     end
 
