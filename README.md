@@ -78,7 +78,7 @@ protocol) run outside CI.
 | Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 59,866 endpoints fail, worst +113 ps (credit manager pool counts), receive pins through the avoid flags to the switch input picks +355 ps and to the column reservations +389 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
 | Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +72 ps on the credit managers' pool counts, the clock enables at the gates +981 ps | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Setup slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met on every register and pin path, worst +58 ps (`idle_time_i` into the output port's clock enable), measured before the link guard's drain hold as link-up falls | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
-| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject) | no negative slack at 2,604 ps | met register to register, transmit flops to the receive register +2,137 ps, input port credits to the endpoint +1,457 ps, measured before the input port's timing changes and before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
+| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject, 511,072 cells after repair_design) | no negative slack at 2,604 ps | met into and out of every register, worst +194 ps (`estimate_i` into injection staging), endpoint ejection +414 ps. The 14 failing endpoints (worst -250 ps, total -1,230 ps) are all pass-throughs from the slice's `port_down_i` to its outputs against the 520 ps budget of a pass-through; in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
 | Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
 | Setup slack, cj_endpoint (473,859 cells after repair_design) | no negative slack at 2,604 ps | met, worst +194 ps from `estimate_i` into injection staging (+240 ps before the same-line hold change, on the same path, which the change does not touch), measured before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
@@ -108,7 +108,7 @@ testing or reading the RTL, with its reason.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
-- cj_dfr has not been timed whole. OpenSTA needed 16.4 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 7.3 million, would need about 23 GB, more than this 24 GB machine has beside other jobs. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices, and cj_syn_inject was run before the input port's timing changes.
+- cj_dfr has not been timed whole. OpenSTA needed 16.4 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 7.3 million, would need about 23 GB, more than this 24 GB machine has beside other jobs. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
 - repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model.
 - The switch allocator's path hint assumes that a tail at the front of its input leaves in that cycle. While the bellow holds that tail back (the same input receiving a write to its bank every cycle), another head of the same row picks the locked output every cycle and can wait until the tail leaves or it turns urgent after 15 cycles, instead of taking an idle output. Data and order are unaffected, and no test measures the loss.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
@@ -131,7 +131,7 @@ testing or reading the RTL, with its reason.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
 - CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
-- The link guard's drain hold as link-up falls and the network interface's clock enable, which now takes the credit manager's activity instead of its credit count, have not been through synthesis (cj_syn_drain, cj_syn_inject, cj_endpoint and cj_syn_counters were measured before).
+- The link guard's drain hold as link-up falls and the network interface's clock enable, which now takes the credit manager's activity instead of its credit count, have not been through synthesis (cj_syn_drain, cj_endpoint and cj_syn_counters were measured before, cj_syn_inject after).
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
 - The cj_syn_counters figure of the timing table predates the set-aside FIFO and the held target writes. These grew cj_endpoint from 307,976 to 473,859 cells after repair, most of it in the two searches of 512 signatures in the request side (155,520 cells alone).
