@@ -874,10 +874,11 @@ joined netlist (``SYN_MAP_ONLY=1`` of ``syn/synth.sh``), without repair or timin
 cell, one of the four macros nor a module of the netlist. The top needs a configuration of its own, so
 ``dv/netlist/netlist_node.sv`` wraps cj_dfr at the eight-port size of ``cj_test_cfg_pkg::EightPortCfg`` with
 packed ports. ``make netlist`` synthesizes it this way and simulates it (see the test plan).
-``dv/netlist/netlist_router.sv`` does the same for cj_router alone, and the product-size router, whose
+``syn/cj_syn_router8.sv``, the eight-port router of ``make power``, does the same for cj_router alone (534,561
+cells, 4 fakeram7_256x256, 12 fakeram7_64x256 and 24 fakeregfile_128x64), and the product-size router, whose
 ports are packed already, needs no wrapper::
 
-   syn/netlist.sh build/router_netlist netlist_router dv/netlist/netlist_router.f
+   syn/netlist.sh build/router_netlist cj_syn_router8 syn/slices.f
    syn/netlist.sh build/router_netlist cj_router rtl/router.f
 
 Timing across units
