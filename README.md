@@ -77,10 +77,10 @@ protocol) run outside CI.
 | Setup slack, whole cj_router (4,217,612 cells from Yosys, 4,871,365 after repair_design of every module) | no negative slack at 2,604 ps | met: 0 of 768,532 endpoints fail, worst +47 ps (`wake_event_o`), then +105 ps on the credit managers' pool counts; the crossbar's packet numbers, which missed by 79 ps, now have +1,680 ps, and the receive pins through the bank-avoid flag and the grant reach the column reservations with +269 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 59,866 endpoints fail, worst +113 ps (credit manager pool counts), receive pins through the avoid flags to the switch input picks +355 ps and to the column reservations +389 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
 | Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +72 ps on the credit managers' pool counts, the clock enables at the gates +981 ps | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
-| Setup slack, one crossbar output, link guard and output port (cj_syn_drain) | no negative slack at 2,604 ps | met on every register and pin path, worst +58 ps (`idle_time_i` into the output port's clock enable), measured before the link guard's drain hold as link-up falls | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
+| Setup slack, one crossbar output, link guard and output port (cj_syn_drain, 92,630 cells after repair_design) | no negative slack at 2,604 ps | missed by 46 ps on one pass-through, `link_up_i` to `events_o` against the 520 ps budget of a pass-through, with the link guard's drain hold. Every register path is met, worst +325 ps (`drop_o`) and +436 ps into the output port's expiry flop | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
 | Setup slack, endpoint injection into its terminal's input port (cj_syn_inject, 511,072 cells after repair_design) | no negative slack at 2,604 ps | met into and out of every register, worst +194 ps (`estimate_i` into injection staging), endpoint ejection +414 ps. The 14 failing endpoints (worst -250 ps, total -1,230 ps) are all pass-throughs from the slice's `port_down_i` to its outputs against the 520 ps budget of a pass-through; in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
-| Setup slack, cj_ugal and one input port (cj_syn_progressive) | no negative slack at 2,604 ps | met register to register, worst +840 ps inside the route computation, +1,479 ps into the re-evaluation table; the head report leaves the port at 907 ps; pass-throughs from `port_down_i` miss the 520 ps unit budget by up to 261 ps, though in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
-| Setup slack, cj_endpoint (473,859 cells after repair_design) | no negative slack at 2,604 ps | met, worst +194 ps from `estimate_i` into injection staging (+240 ps before the same-line hold change, on the same path, which the change does not touch), measured before the network interface's clock enable took the credit manager's activity | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack, cj_ugal and one input port (cj_syn_progressive, 84,532 cells after repair_design) | no negative slack at 2,604 ps | met register to register (worst +135 ps at `drop_o`, no register endpoint fails). The 36 failing endpoints are pass-throughs from `port_down_i`, which miss the 520 ps unit budget by up to 288 ps, though in the router that input comes from link guard flops. No slew violation is left after repair, so the slice does not show the router's unbuffered table bits | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
+| Setup slack, cj_endpoint (468,979 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 73,219 endpoints fail, worst +194 ps from `estimate_i` into injection staging, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY, the same-line hold change and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
@@ -131,7 +131,7 @@ testing or reading the RTL, with its reason.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
 - CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
-- The link guard's drain hold as link-up falls and the network interface's clock enable, which now takes the credit manager's activity instead of its credit count, have not been through synthesis (cj_syn_drain, cj_endpoint and cj_syn_counters were measured before, cj_syn_inject after).
+- cj_syn_counters has not been through synthesis since the network interface's clock enable took the credit manager's activity and since the same-line hold change. cj_syn_drain, with the link guard's drain hold, misses by 46 ps on its pass-through from `link_up_i` to `events_o` (see the timing table), which has not been fixed.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
 - The cj_syn_counters figure of the timing table predates the set-aside FIFO and the held target writes. These grew cj_endpoint from 307,976 to 473,859 cells after repair, most of it in the two searches of 512 signatures in the request side (155,520 cells alone).
