@@ -83,7 +83,7 @@ protocol) run outside CI.
 | Setup slack, cj_endpoint (468,979 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 73,219 endpoints fail, worst +194 ps from `estimate_i` into injection staging, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
-| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY, the same-line hold change and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
+| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 552,137 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 83,136 endpoints fail, worst +195 ps from `estimate_i` into injection staging, cj_regs registers +350 ps or more, no pass-through, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
 | Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not measured: no unit has finished its layout (see known issues) | `make pnr` |
 | Idle dynamic power with every link asleep, against 50% uniform load (eight-port router, gate-level Icarus replay, OpenSTA report_power at the typical corner) | at most 10% | 1.47% (0.444 mW against 30.19 mW), ideal clock and no wire load | `make power` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
@@ -131,10 +131,9 @@ testing or reading the RTL, with its reason.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
 - CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
-- cj_syn_counters has not been through synthesis since the network interface's clock enable took the credit manager's activity and since the same-line hold change. cj_syn_drain, with the link guard's drain hold, misses by 46 ps on its pass-through from `link_up_i` to `events_o` (see the timing table), which has not been fixed.
+- cj_syn_drain, with the link guard's drain hold, misses by 46 ps on its pass-through from `link_up_i` to `events_o` against the 520 ps budget of a pass-through (see the timing table). This has not been fixed, and it has not been checked whether that path ends in a cj_regs counter flop in cj_dfr, where it would have the 1,562 ps budget of an input.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
-- The cj_syn_counters figure of the timing table predates the set-aside FIFO and the held target writes. These grew cj_endpoint from 307,976 to 473,859 cells after repair, most of it in the two searches of 512 signatures in the request side (155,520 cells alone).
 - The request side searches all 512 signatures twice a cycle, for the line entering its decide register and for the set-aside head, which makes it 155,520 of cj_endpoint's 473,859 cells. Keeping the index of the one sent write that blocks the head would remove the second search.
 - No test sends a response that names a set-aside write, and no directed test makes two same-line writes of one ID take their entries in consecutive cycles (the ordering model's case M3).
 - How often a write is set aside for a fold collision alone is not measured. The 0.78% in the specification is computed for uniformly distributed lines.
