@@ -84,7 +84,7 @@ protocol) run outside CI.
 | Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 387,781 cells after repair_design) | no negative slack at 2,604 ps | met, worst +241 ps from `estimate_i` into injection staging, cj_regs registers +264 ps or more, no pass-through, measured before the last change to WREADY, the same-line hold change and the network interface's new clock enable | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
-| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not measured: no unit has finished its layout (see known issues) | `make pnr` |
+| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not met. switch_alloc8 (10,776 cells, 43 minutes) and vc_alloc8 (15,999 cells, 83 minutes) routed every net with no DRC violation and met hold at both corners (WC +33 and +57 ps, BC +28 and +37 ps) and setup at BC (+222 and +64 ps), but missed setup at WC by 123 ps (TNS -8,329 ps) and 455 ps. macros stopped in detailed placement, and xbar4 and xbar8 were not run (see known issues) | `make pnr` |
 | Idle dynamic power with every link asleep, against 50% uniform load (eight-port router, gate-level Icarus replay, OpenSTA report_power at the typical corner) | at most 10% | 1.47% (0.444 mW against 30.19 mW), ideal clock and no wire load | `make power` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
@@ -117,7 +117,7 @@ testing or reading the RTL, with its reason.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
-- make pnr has not finished a unit, so the layout sign-off has no figures. The first runs stopped in clock tree synthesis on hold repair of the input ports (fixed by timing the ports from the clock at the unit's own flops), in global and detailed routing around the shallow buffer's banks in a 100 x 80 um core, and in the flow's macro placer, which had not placed the macros unit's twelve macros after 26 minutes. The macros unit now has a fixed floorplan, and its next run stopped in detailed placement, where one instance (`_12678_`) found no legal site. xbar4 reached detailed routing with about 2,100 violations left in its first pass and had not finished, and the other three units were not started.
+- make pnr fails. switch_alloc8 and vc_alloc8 finished their layouts (routed, no DRC violation, hold met at both corners) but miss setup at the slow corner by 123 ps and 455 ps, and their worst paths have not been traced. The macros unit stops in detailed placement, where one instance (`_12678_`) finds no legal site within the placer's search window. The cause has not been found. xbar4 reached detailed routing with about 2,100 violations in its first pass in an earlier run and was not rerun, and xbar8 was not started. The summary reads the slack of each corner but only the WC setup TNS, from the flow's final report.
 - make pnr lays out units, not cj_router, cj_endpoint or cj_dfr whole. cj_input_port, cj_ep_track and cj_ep_reorder are not laid out as units, and their macros are laid out only with their wrappers in the macros unit.
 - make pnr lays out the crossbar output at 4 ports (xbar4, one column buffer) as well as at 8 (xbar8), and no simulation test builds the 4-port configuration.
 - The fakeram7 and fakeregfile macros have one Liberty view, which make pnr reads at both corners.
