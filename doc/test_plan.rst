@@ -318,7 +318,7 @@ Icarus Verilog 13. The configuration is ``cj_test_cfg_pkg::EightPortCfg``: termi
 endpoints, link ports 2 to 6 (port 6 with the 512-flit buffer), the loopback on port 7 and the product's
 512-entry tracking tables, so every unit is there and every array above 4,096 bits is a macro.
 ``dv/netlist/netlist_node.sv`` gives it packed ports, and ``syn/netlist.sh`` maps it with the module runs of
-``make synth`` and stops at the joined netlist. It has 1,094,183 cells, 10 fakeram7_256x256, 14
+``make synth`` and stops at the joined netlist. It has 1,359,917 cells, 10 fakeram7_256x256, 14
 fakeram7_64x256, 116 fakeregfile_128x64 and 8 fakeregfile_64x64. The simulation takes the platform's RVT cell
 models and ``empty.v`` from ``verilog/stdcell`` and our macro models, whose read data then come 218 ps after
 the clock edge.
@@ -345,12 +345,11 @@ mismatch, an APB access with more wait states than the specification allows, a p
 a cell that is neither an ASAP7 cell nor one of the four macros, a missing netlist, or a run longer than
 ``NETLIST_TIMEOUT`` (3,600 s).
 
-``make netlist`` runs outside CI, as a release check beside ``make pnr``. The synthesis took 18 minutes of
-wall time (8 minutes of CPU time in Yosys) on a machine loaded about five times over, and 38 seconds with
-every module in the cache. Icarus took more than 9.9 GB and 4 minutes to compile the netlist before it was
-stopped for lack of memory, and the run was not reached. Together with the 42 minutes that CI already takes,
-that would leave the half-hour aim further behind, and the memory is more than one job may take of a shared 24
-GB machine. The target must be run where Icarus can have about 12 GB.
+``make netlist`` runs outside CI, as a release check beside ``make pnr``. The synthesis took 4.7 minutes of
+wall time with an empty module cache and at most 1.0 GB for its parallel Yosys runs. Icarus took 12.7 GB and 2.6
+minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it, and the test passed in 469 cycles with no
+unknown control output. That is more memory than one job may take of a shared 24 GB machine, so the compile
+must run alone or under a common lock.
 
 The same testbench runs on the RTL of ``netlist_node`` in Verilator as the test node_rtl of ``make test``,
 with the RTL assertions on, so its expectations are checked in CI while the netlist run is not. There it

@@ -51,7 +51,7 @@ make lint test elab coverage mutants formal gatecheck
 
 `make synth` (Yosys, OpenROAD repair_design and OpenSTA on the ASAP7 platform), `make pnr` (the OpenROAD
 flow's layout of units of the design at the slow and fast corners), `make netlist` (the gate-level test of
-the synthesized eight-port node in Icarus Verilog), `make power` (idle against loaded power of one router) and `make model` (Murphi models of the endpoint ordering
+the synthesized eight-port node in Icarus Verilog, which needs about 13 GB), `make power` (idle against loaded power of one router) and `make model` (Murphi models of the endpoint ordering
 protocol) run outside CI.
 
 ## Measured results
@@ -93,7 +93,7 @@ protocol) run outside CI.
 | Line and branch coverage of the RTL | at least 90% each | 100% of 2,345 lines and 100% of 987 branches in `rtl/`, 76 of 78 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros and the 4 router_macros runs pass, endpoint_macros 2 of 3 (tablefull fails alike in both variants), endpoint runs with equal seeds print the same output in both | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
-| Gate-level eight-port node (1,094,183 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | not run: Icarus needed more than 9.9 GB to compile the netlist and was stopped for lack of memory twice. The same testbench passes on the RTL in 463 cycles (`make test TESTS=node_rtl`) | `make netlist` |
+| Gate-level eight-port node (1,359,917 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.7 GB and 2.6 minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it on an otherwise idle machine, and the whole target took 7.3 minutes with the modules in the synthesis cache | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass (cj_syn_router8 alone, after the last full run) | `make elab` |
 | CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 43.4 minutes of wall time and 232 of CPU time. That run failed one track_reorder run and group_level tablefull, so its coverage step did not run, and `make coverage` was run on its results afterwards. Both were fixed in the testbench afterwards (a write from before a reset was still held against later writes, and the table-full bound lacked the line that waits for its entry) and rerun alone, but the final tree has not had a whole `.ci/run` | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
@@ -116,7 +116,6 @@ testing or reading the RTL, with its reason.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
 - A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
-- `make netlist` has not passed. Synthesis of the eight-port node works (18 minutes of wall time on a loaded machine), but Icarus needs about 10 GB to compile its 1.1 million cells and was stopped for lack of memory at 9.9 GB, so the gate-level reset and top-level checks have run on the RTL only.
 - make pnr has not finished a unit, so the layout sign-off has no figures. The first runs stopped in clock tree synthesis on hold repair of the input ports (fixed by timing the ports from the clock at the unit's own flops), in global and detailed routing around the shallow buffer's banks in a 100 x 80 um core, and in the flow's macro placer, which had not placed the macros unit's twelve macros after 26 minutes. The macros unit now has a fixed floorplan, and its next run stopped in detailed placement, where one instance (`_12678_`) found no legal site. xbar4 reached detailed routing with about 2,100 violations left in its first pass and had not finished, and the other three units were not started.
 - make pnr lays out units, not cj_router, cj_endpoint or cj_dfr whole. cj_input_port, cj_ep_track and cj_ep_reorder are not laid out as units, and their macros are laid out only with their wrappers in the macros unit.
 - make pnr lays out the crossbar output at 4 ports (xbar4, one column buffer) as well as at 8 (xbar8), and no simulation test builds the 4-port configuration.
