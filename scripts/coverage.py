@@ -11,6 +11,7 @@ import sys
 LINE_LIMIT = 90.0
 BRANCH_LIMIT = 90.0
 COVER_FILE = "dv/common/cj_cover.sv"
+PLAN_FILE = "doc/test_plan.rst"
 EXCLUSIONS = "dv/coverage_exclusions.txt"
 KINDS = ("lines", "branch", "file", "cover", "test")
 
@@ -140,9 +141,42 @@ def read_exclusions(problems):
     return rules
 
 
-def cover_names():
+def cover_names(problems):
+    """Labels of the cover properties, wherever they sit on their lines."""
     with open(COVER_FILE) as handle:
-        return re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", handle.read(), re.M)
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", " ", handle.read(), flags=re.S)
+    names = re.findall(r"\b(\w+)\s*:\s*cover\s+property\b", text)
+    if len(names) != len(re.findall(r"\bcover\s+property\b", text)):
+        problems.append(f"{COVER_FILE} has a cover property without a label")
+    return names
+
+
+def plan_names(problems):
+    """Cover points listed in the test plan's table, one ``name`` per row."""
+    try:
+        with open(PLAN_FILE) as handle:
+            lines = handle.read().split("\n")
+    except OSError:
+        problems.append(f"no {PLAN_FILE}")
+        return []
+    names, borders, section = [], 0, False
+    for number, text in enumerate(lines, 1):
+        if number < len(lines) and re.fullmatch(r"-+", lines[number]) and text.strip():
+            section = text.strip() == "Cover points"
+            continue
+        if not section or borders >= 3:
+            continue
+        if re.fullmatch(r"=+( +=+)+", text):
+            borders += 1
+        elif borders == 2:
+            match = re.fullmatch(r"``(\w+)``\s+\S.*", text)
+            if match:
+                names.append(match.group(1))
+            else:
+                problems.append(f"unparsed line {number} of {PLAN_FILE}: {text[:80]}")
+    if borders < 3 or not names:
+        problems.append(f"no cover point table in {PLAN_FILE}")
+    return names
 
 
 def ranges(numbers):
@@ -277,7 +311,14 @@ def main():
         if point.kind == "user":
             hits[point.comment] += count
     waived = {target: reason for kind, target, reason in rules if kind == "cover"}
-    expected = cover_names()
+    expected = plan_names(problems)
+    written = cover_names(problems)
+    for name in sorted(set(expected) - set(written)):
+        problems.append(f"cover point {name} of the test plan is not in {COVER_FILE}")
+    for name in sorted(set(written) - set(expected)):
+        problems.append(f"cover point {name} of {COVER_FILE} is not in the test plan")
+    for name in sorted(set(hits) - set(expected)):
+        problems.append(f"cover point {name} of the merged data is not in the test plan")
     for name in waived:
         if name not in expected:
             problems.append(f"exclusion cover {name} names no cover point")
