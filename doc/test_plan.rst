@@ -955,7 +955,9 @@ point for a continuous assignment other than the arms of a ternary in it, so suc
 
 The target fails when lines or branches are below 90%, when a passing run left no data file, when a line
 of the merged data cannot be parsed, when a cover point was never hit and is not excluded, and when RTL
-with procedural code was built by no merged run. Failed runs are left out of the merge and listed. The
+with procedural code was built by no merged run. The cover points are read from the table below, and a row
+that does not parse fails the target, as does a point of the table that is not a labelled cover property of
+``dv/common/cj_cover.sv`` (the label may sit anywhere on its line) or a cover property that the table lacks. Failed runs are left out of the merge and listed. The
 report (``coverage/report.txt`` in the build folder) gives each file's counts, its lines not run and its
 branches not taken, and ``verilator_coverage`` writes annotated sources beside it.
 
@@ -1104,7 +1106,10 @@ Every check script hands its work to make as a list of jobs. ``JOBS`` sets the n
 count by default), and under ``make -j`` the scripts take their slots from the calling make, so in
 ``.ci/run`` lint, test, elaboration, coverage, mutants, formal and the gate check share the cores. Builds with the
 largest file lists start first and their runs are queued ahead of the others, so the group test's build
-starts at once.
+starts at once. Within a test the runs named in ``dv/long_runs.txt`` are queued first (group_level
+tablefull), so a long run does not wait behind the short runs of its own test. Seeds still follow the order
+of ``run.args``. With ``JOBS=3`` and no compiler cache the group build took 744 s of wall time (1,645 s of
+CPU), and tablefull then ran in 285 s on a lightly loaded machine.
 
 Tests compile their C++ at -O0, and a ``test.f`` may pass make variables to its own compile with Verilator's
 ``-MAKEFLAGS`` option (the group test compiles the per-cycle code at -O1, because its runs cost more than its

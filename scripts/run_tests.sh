@@ -127,6 +127,21 @@ run_lines() {
   fi
 }
 
+# Run indices of a test, the runs of dv/long_runs.txt first, so that the longest runs
+# are not left to the end of a long build's queue. Seeds still follow run.args order.
+run_indices() {
+  local line index=0 first=() rest=()
+  while IFS= read -r line; do
+    if [ -f dv/long_runs.txt ] && grep -qxF -- "$1 $line" dv/long_runs.txt; then
+      first+=("$index")
+    else
+      rest+=("$index")
+    fi
+    index=$((index + 1))
+  done < <(run_lines "$1")
+  printf '%s\n' "${first[@]}" "${rest[@]}" | grep .
+}
+
 case ${1:-} in
   --build)
     shift
@@ -177,8 +192,7 @@ makefile=$out/tests.mk
     echo "${cost_of[$key]%% *} $key"
   done | sort -rn | while read -r _ key; do printf ' %s' "$out/builds/$key/stamp"; done
   for name in $order; do
-    count=$(run_lines "$name" | wc -l)
-    for ((index = 0; index < count; index++)); do printf ' run-%s-%d' "$name" "$index"; done
+    run_indices "$name" | while read -r index; do printf ' run-%s-%d' "$name" "$index"; done
   done
   echo
   for key in "${!cost_of[@]}"; do
