@@ -103,13 +103,13 @@ protocol) run outside CI.
 Each line is a target missed or not measured, a failing test kept in the suite, or a weakness found while
 testing or reading the RTL, with its reason.
 
-- Group shift under UGAL-L reaches 32.3% at the operating point against 40%, and 39.7% with a threshold of 0, where uniform traffic under UGAL-L falls to 73.2%. The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`.
+- Group shift under UGAL-L reaches 32.3% at the operating point against 40%, and 39.7% with a threshold of 0, where uniform traffic under UGAL-L falls to 73.2%. The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`. A change that adds to each estimate the flits held in the router for that output has been designed and its plan checked for faults, but not built. That check showed that the count must end at the VC grant, where the credit count takes over, or the flits between grant and transmit pins are counted twice, and that a flit lost in the transmit register as link-up falls would otherwise stay counted until reset. It also needs a new settling rule for the quiet window and a sweep with sleep enabled to choose the penalty.
 - group_level quiet fails after its checks of power pass. The estimator's settling is now specified, and in the idle window no enable of the four routers rose (0 samples in 5,000 cycles). In the new phase that holds endpoint 0's injection credits in its terminal input behind a stalled memory, the interface's gate stayed closed for all 2,000 cycles. After that phase releases the memory, reads of cluster (0,1) are answered SLVERR where the reference expects OKAY, which has not been traced (the phase's stall against the timeout and lifetime in force is the first suspect). The run is listed in `dv/expected_fail.txt`.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
 - cj_dfr has not been timed whole. OpenSTA needed 16.4 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 7.3 million, would need about 23 GB, more than this 24 GB machine has beside other jobs. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
-- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model.
+- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model. cj_syn_progressive (cj_ugal and one input port) has no slew violation left after repair, so that slice does not show them.
 - The switch allocator's path hint assumes that a tail at the front of its input leaves in that cycle. While the bellow holds that tail back (the same input receiving a write to its bank every cycle), another head of the same row picks the locked output every cycle and can wait until the tail leaves or it turns urgent after 15 cycles, instead of taking an idle output. Data and order are unaffected, and no test measures the loss.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
