@@ -125,7 +125,8 @@ testing or reading the RTL, with its reason.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the latch model of the clock gate, so its ICG cell variant is not checked.
-- endpoint_macros tablefull fails at its seed (2): one read line is answered OKAY where the reference allows only SLVERR. The flop build fails the same way with that seed, so the macro variant is not the cause. It has not been traced, and the reference's timeout bound may be missing the cycles in which completions hold the sweep. The run is listed in `dv/expected_fail.txt`.
+- endpoint_macros tablefull fails at its seed (2): one read line is answered OKAY where the reference allows only SLVERR. endpoint_level tablefull with Verilator seed 2 passes in the flop build, so the failure has not been reproduced outside the macro run. Reading suggests the reference model is at fault: it allows only SLVERR once a response comes more than TIMEOUT + 1,024 cycles after its line was sent, while the specification and the RTL time a line out between TIMEOUT and TIMEOUT + 1,536 cycles, plus one cycle for each completion that holds the sweep. This has not been confirmed by a run or fixed. The run is listed in `dv/expected_fail.txt`.
+- doc/microarchitecture.rst gives the timeout window as TIMEOUT to TIMEOUT + 1,024, against 1,536 in the specification and the RTL.
 - Verilator clears a flop with an asynchronous reset only on an edge of its reset net, so `group_node` starts the reset synchronizer at 1 and a power-up with the synchronizer at 0 is not simulated.
 - A head's age stays exact in a column buffer for 131,072 cycles, after which the 18-bit stamp difference wraps. Only a link that breaks its wake bound can hold a head that long.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries would deadlock. The product has 512.
