@@ -65,7 +65,7 @@ run_test() {
 
   # A mutant skips the runs that fail on the unchanged tree, and stops at its first kill
   if [ -n "${MUTANT_RUNS:-}" ]; then
-    if listed "$name $line"; then
+    if listed dv/expected_fail.txt "$name $line"; then
       echo "SKIP $name $line (listed in dv/expected_fail.txt)" | tee "$work/result$index"
       return
     fi
@@ -102,14 +102,14 @@ run_test() {
   fi | tee "$work/result$index"
 }
 
-# True when a run ("test plusargs") starts with a line of dv/expected_fail.txt
+# True when a run ("test plusargs") starts with a line of a list such as dv/expected_fail.txt
 listed() {
   local entry
-  [ -f dv/expected_fail.txt ] || return 1
+  [ -f "$1" ] || return 1
   while read -r entry; do
     case "$entry" in '' | \#*) continue ;; esac
-    [[ "$1" == "$entry"* ]] && return 0
-  done < dv/expected_fail.txt
+    [[ "$2" == "$entry"* ]] && return 0
+  done < "$1"
   return 1
 }
 
@@ -132,7 +132,7 @@ run_lines() {
 run_indices() {
   local line index=0 first=() rest=()
   while IFS= read -r line; do
-    if [ -f dv/long_runs.txt ] && grep -qxF -- "$1 $line" dv/long_runs.txt; then
+    if listed dv/long_runs.txt "$1 $line"; then
       first+=("$index")
     else
       rest+=("$index")
