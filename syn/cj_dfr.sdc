@@ -20,9 +20,11 @@ set_load 3.9 [all_outputs]
 # Before placement the reset tree is not buffered, so the reset is not timed
 set_false_path -from [get_ports rst_ni]
 
-# When a router or an endpoint is timed alone, its configuration input is driven straight from
-# cj_regs flops in cj_dfr, so it arrives at the start of the cycle
+# Configuration is driven from cj_regs flops in cj_dfr. We allow about 100 ps for the flop's clock to
+# output into a buffered load and 250 ps for the route from cj_regs to the farthest port of the router.
+# The layout constraints use the same figure.
+set config_delay 350
 set config_inputs [get_ports -quiet cfg_i*]
 if {[llength $config_inputs] > 0} {
-  set_input_delay 0 -clock core_clock $config_inputs
+  set_input_delay $config_delay -clock core_clock $config_inputs
 }

@@ -29,8 +29,11 @@ set_output_delay -min -20 {*}$timing_args [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
 
-# Configuration comes straight from cj_regs flops, so it arrives early in the cycle
+# Configuration is driven from cj_regs flops in cj_dfr. We allow about 100 ps for the flop's clock to
+# output into a buffered load and 250 ps for the route from cj_regs to the farthest port of the router,
+# as the synthesis constraints do.
+set config_delay 350
 set config_inputs [get_ports -quiet cfg_i*]
 if {[llength $config_inputs] > 0} {
-  set_input_delay -max 100 {*}$timing_args $config_inputs
+  set_input_delay -max $config_delay {*}$timing_args $config_inputs
 }
