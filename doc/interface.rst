@@ -139,8 +139,8 @@ the link). The link layer must follow these rules:
 * If the request is first low in cycle c, the acknowledge is low no later than cycle c + ``WAKE_LATENCY``.
 
 The port raises the request again only after request and acknowledge have both been low. ``IDLE_TIME`` = 0
-disables sleep. While ``link_up_i`` is low the link layer holds the acknowledge low, whatever the request
-does, and the port may still raise and drop the request.
+disables sleep, and no idle time accrues while ``IDLE_TIME`` is 0. While ``link_up_i`` is low the link layer
+holds the acknowledge low, whatever the request does, and the port may still raise and drop the request.
 
 Link up and link ready
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -325,10 +325,11 @@ For output port p and class c the estimate is the 11-bit value
 where U[p][c] is the sum of used[v] over the three VCs of class c (the flits sent on p and not yet credited,
 see `Credit channel`_) and S[p] is 1 while the sleep request or the sleep acknowledge of output p is high,
 else 0. A port that is asleep or waking is therefore charged the penalty on top of its queue. A decision made
-in cycle t uses the counts and handshake levels of cycle t - 2. The estimate exists for every port, whatever
-its role. A change of a count or handshake level in cycle c reaches the estimate registers at the end of cycle
-c and the copies that the decisions read at the end of cycle c + 1, so the estimator loads in those two cycles
-and not after (see `Idle power`_).
+in cycle t uses the counts and handshake levels of cycle t - 2. The count of a cycle is the value before that
+cycle's credits and draws. The estimate exists for every port, whatever its role. A change of a count or
+handshake level in cycle c reaches the estimate registers at the end of cycle c and the copies that the
+decisions read at the end of cycle c + 1, so the estimator loads in those two cycles and not after
+(see `Idle power`_).
 
 Source decision
 '''''''''''''''
@@ -367,9 +368,11 @@ routes minimally.
 Intermediate group
 ''''''''''''''''''
 
-Each endpoint has its own 32-bit LFSR, which steps only when the endpoint draws. Class 0 takes bits 15:0 and
-class 1 bits 31:16, so both classes can draw in one cycle, and the 16-bit value w is those bits XOR the
-endpoint's node ID. The draw avoids a divide:
+Each endpoint k has its own 32-bit Galois LFSR, reset to 0x5A3C96E1 XOR (k << 20). A step shifts it right by
+one and XORs in 0x80200003 when the bit shifted out is 1. The LFSR advances 32 steps in every cycle in which
+either class draws, and a draw uses the value before that cycle's steps. Class 0 takes bits 15:0 and class 1
+bits 31:16, so both classes can draw in one cycle, and the 16-bit value w is those bits XOR the endpoint's
+node ID. The draw avoids a divide:
 
 1. r = (w x (N - 2)) >> 16, which lies in 0 to N - 3.
 2. I = r, plus 1 if r >= min(s, d).
@@ -439,8 +442,9 @@ Latency and wake
 At zero load, a head on the receive pins of a link port in cycle 1 is on the transmit pins of its output in
 cycle 9. If the output's sleep acknowledge is high when the head arrives, the head is on the transmit pins no
 later than cycle 7 + ``WAKE_LATENCY``, or cycle 9 if that is later, as long as the link layer keeps to its
-wake bound. A head whose route computation starts one cycle late (see `Progressive re-evaluation`_) adds that
-cycle to both bounds, so a re-evaluated head leaves in cycle 10 at zero load.
+wake bound. The same bound holds when the sleep request is high on arrival or rises in the next cycle. A head
+whose route computation starts one cycle late (see `Progressive re-evaluation`_) adds that cycle to both
+bounds, so a re-evaluated head leaves in cycle 10 at zero load.
 
 Idle power
 ----------
@@ -510,9 +514,10 @@ Order and responses
 
 R returns bursts in AR order per ARID and B in AW order per AWID. Different IDs pass each other freely, and
 reads and writes are independent of each other even with the same ID. R bursts are never interleaved, so a
-burst's beats are returned back to back in address order with RLAST on the last. Each R beat carries the
-response code of its line, and B carries the worst response of the burst's lines (DECERR over SLVERR over
-OKAY). Data on a beat with an error response are undefined.
+burst's beats are returned in address order with no beat of another burst between them, with RLAST on the
+last. Idle cycles may fall between the beats of a burst. Each R beat carries the response code of its line,
+and B carries the worst response of the burst's lines (DECERR over SLVERR over OKAY). Data on a beat with an
+error response are undefined.
 
 A write line request to a line that already has an older write outstanding from the same AWID is held back
 until the older one has completed at the initiator, by its response or by its timeout. Only the held write
@@ -636,12 +641,12 @@ states, or three when it starts in the first cycle after reset. Unused bits read
 * a ``PORT_CFG`` write with a role the port cannot take, a ``GROUP_COUNT`` above 129 or a ``ROUTER_COUNT``
   above 16.
 
-Writes to RW registers are accepted at any time and take effect from the cycle after the one in which
-PREADY is high, so a transfer that completes at the same edge as the write still sees the old value. For
-example, an AW waiting on an initiator port is accepted at the earliest one cycle after the write that sets
-``CTRL.ENABLE`` completes. Decisions already
-taken are kept, so a new ``MODE`` applies to packets injected afterwards and a port that is asleep stays
-asleep when ``IDLE_TIME`` changes. A new ``TIMEOUT`` or ``LIFETIME`` applies to every check made after the write,
+Writes to RW registers are accepted at any time and take effect from the cycle after the one in which PREADY
+is high, so a transfer that completes at the same edge as the write still sees the old value. For example, an
+AW waiting on an initiator port is accepted at the earliest one cycle after the write that sets
+``CTRL.ENABLE`` completes. Decisions already taken are kept, so a new ``MODE`` applies to packets injected
+afterwards and a port that is asleep stays asleep when ``IDLE_TIME`` changes to another nonzero value, and
+wakes when it is written 0. A new ``TIMEOUT`` or ``LIFETIME`` applies to every check made after the write,
 including checks of requests already outstanding.
 
 Register map
@@ -718,7 +723,8 @@ Offset                         Counter
 0x50C + 32k DECODE_ERRORS      bursts answered DECERR by endpoint k
 0x510 + 32k LIFETIME_DROPS     requests dropped by endpoint k's target side for age
 0x514 + 32k CUT_PACKETS        packets with filler flits discarded by endpoint k
-0x600 + 16p FLITS_IN           flits written into the input buffer of port p
+0x600 + 16p FLITS_IN           flits received on port p while ``link_up_i`` is high, including those of
+                               packets dropped at the input
 0x604 + 16p FLITS_OUT          flits sent on output port p, filler flits included
 0x608 + 16p SLEEP_CYCLES       cycles port p spent with sleep acknowledge high, added when it falls
 0x60C + 16p WAKES              falls of sleep request on port p while the acknowledge was high

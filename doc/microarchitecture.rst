@@ -342,6 +342,29 @@ that its own code lacks. For example, with ranks 5 and 9 the code of the rank-9 
 where the rank-5 head has none, so only the rank-9 head survives. The target port and output VC are registered
 one-hot in the same way, so the ready check and the draw are selects rather than decoders.
 
+cj_age_arb is a common arbiter cell for N requesters (a parameter, 4 by default) with a combinational grant
+and a registered round-robin pointer. No block of cj_dfr instantiates it today, and only the common_arb unit
+test and the file lists of two formal mutant miters (switch allocator and initiator) read it.
+
+=================  ====  ===============  =================================================================
+Port               Dir   Width            Function
+=================  ====  ===============  =================================================================
+``clk_i``          in    1                clock of the round-robin pointer
+``rst_ni``         in    1                asynchronous reset, active low, which sets the pointer to index 0
+``req_i``          in    N                one request per requester
+``nonspec_i``      in    N                the request is non-speculative
+``rank_i``         in    N x RankWidth    age rank of each request (RankWidth, 4 by default)
+``advance_i``      in    1                in a cycle with a grant, moves the pointer to the index after the
+                                          winner. Without it the pointer stays, so unchanged requests keep
+                                          their grant
+``grant_o``        out   N                one-hot grant to a request with the largest key {nonspec, rank}, so
+                                          a non-speculative request beats every speculative one and a
+                                          larger rank beats a smaller. Among equal keys the first at or
+                                          above the pointer wins, wrapping round to the lowest index
+``grant_index_o``  out   clog2(N)         index of the granted request
+``valid_o``        out   1                high when any request is present, and then one is granted
+=================  ====  ===============  =================================================================
+
 Crossbar
 --------
 
