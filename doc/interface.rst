@@ -408,10 +408,10 @@ second router of its path, and not at all if its source router sends it straight
 diverted packet has taken exactly one local hop on VC 3c and leaves on a global port, so it still takes at
 most one local hop on each VC. Traffic within one group is always minimal.
 
-A re-evaluated head, diverted or not, starts its route computation one cycle late and so reaches the
-transmit pins one cycle later than other heads (see `Latency and wake`_). A head received on the same port in
-the next cycle is then also one cycle late, as is every head that follows in an unbroken run of heads, one
-per cycle.
+A re-evaluated head, diverted or not, starts its route computation one cycle late and so reaches the transmit
+pins of an awake output one cycle later than other heads (see `Latency and wake`_). A head received on the
+same port in the next cycle is then also one cycle late, as is every head that follows in an unbroken run of
+heads, one per cycle.
 
 Operating point
 '''''''''''''''
@@ -440,11 +440,12 @@ Latency and wake
 ----------------
 
 At zero load, a head on the receive pins of a link port in cycle 1 is on the transmit pins of its output in
-cycle 9. If the output's sleep acknowledge is high when the head arrives, the head is on the transmit pins no
-later than cycle 7 + ``WAKE_LATENCY``, or cycle 9 if that is later, as long as the link layer keeps to its
-wake bound. The same bound holds when the sleep request is high on arrival or rises in the next cycle. A head
-whose route computation starts one cycle late (see `Progressive re-evaluation`_) adds that cycle to both
-bounds, so a re-evaluated head leaves in cycle 10 at zero load.
+cycle 9, or in cycle 10 if its route computation starts one cycle late (see `Progressive re-evaluation`_). A
+head whose output is asleep is on the transmit pins no later than cycle 7 + ``WAKE_LATENCY``, or in its
+zero-load cycle if that is later, as long as the link layer keeps to its wake bound. The bound is the same
+for a head whose route computation starts late. The output counts as asleep when its sleep acknowledge is
+high in cycle 1, and also when its sleep request is high in cycle 1 or rises in cycle 2, or in cycle 3 for a
+head whose route computation starts late.
 
 Idle power
 ----------
