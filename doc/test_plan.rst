@@ -92,6 +92,14 @@ flits arrive late, and the output must idle inside the packet with no rival flit
 scenario link-up of an input falls in the middle of packets, and each must leave completed with poisoned
 filler flits to its length.
 
+The fallcredit scenario takes each port's link down in turn, twice per port, with a credit on the output's
+credit lane in the cycle link-up falls. In the plain run the credit is for a VC with nothing outstanding.
+With ``+owed`` the far end keeps the flits of the traffic just before, and the credit is for a VC that
+still owes some. Random flits and credits then fill both lanes for nine cycles of link down. When the
+credit is armed, the output's credit counts must equal the flits the link model holds uncredited, and until
+link-up rises again they must read either those counts or zero. Traffic through the port in both
+directions after the link comes back is checked like any other.
+
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
 checks the port, VC and rewritten head, the hop latency (10 cycles, or the wake bound plus one for a sleeping
@@ -1032,6 +1040,7 @@ Cover point                            Hit when
 ``credit_draw_meets_return``           a head draws credits on a VC in the cycle a credit for that VC returns
 ``credit_returned_while_asleep``       a credit returns while the output sleeps
 ``credit_filler_after_link_fall``      a filler flit leaves the router after a link-up fall
+``credit_at_link_fall``                a credit arrives on an output's credit lane in the cycle its link-up falls
 ``power_sleep_cancelled``              sleep request falls before acknowledge
 ``power_head_while_awake``             a head arrives for an output with request and acknowledge low
 ``power_head_while_sleep_requested``   the same with request high and acknowledge low

@@ -254,6 +254,7 @@ module cj_cover_router #(
   logic [NumPorts-1:0] sleep_req_q;
   logic [NumPorts-1:0] sleep_ack_q;
   logic [NumPorts-1:0] link_down_seen_q;
+  logic [NumPorts-1:0] link_up_q;
   logic [NumPorts-1:0] gap;
   logic [NumPorts-1:0] spent_at_sleep;
   logic [NumPorts-1:0][1:0] head_phase;
@@ -271,6 +272,7 @@ module cj_cover_router #(
       sleep_req_q <= '0;
       sleep_ack_q <= '0;
       link_down_seen_q <= '0;
+      link_up_q <= '0;
     end else begin
       for (int o = 0; o < NumPorts; o++) begin
         if (tx_flit[o].valid) packet_open_q[o] <= !tx_flit[o].tail;
@@ -278,6 +280,7 @@ module cj_cover_router #(
       sleep_req_q <= sleep_req;
       sleep_ack_q <= sleep_ack;
       link_down_seen_q <= link_down_seen_q | ~link_up;
+      link_up_q <= link_up;
     end
   end
 
@@ -334,6 +337,8 @@ module cj_cover_router #(
   cover property ((tx_credit_valid(tx_credit) & sleep_req & sleep_ack) != '0);
   credit_filler_after_link_fall :
   cover property (filler_after_fall(tx_flit, link_down_seen_q));
+  credit_at_link_fall :
+  cover property ((tx_credit_valid(tx_credit) & link_up_q & ~link_up) != '0);
   power_sleep_cancelled :
   cover property ((sleep_req_q & ~sleep_req & ~sleep_ack & ~sleep_ack_q) != '0);
   power_head_while_awake :

@@ -47,6 +47,9 @@ module cj_link_model
   bit req_seen;
   bit link_seen;
 
+  // Pins while the link is down
+  int noise_left;
+
   function automatic void clear_receive();
     for (int v = 0; v < MaxVcs; v++) begin
       occupancy[v] = 0;
@@ -80,6 +83,17 @@ module cj_link_model
     wake_armed = 0;
   endfunction
 
+  function automatic flit_t noise_flit();
+    flit_t flit;
+    flit.valid  = $urandom % 4 != 0;
+    flit.head   = 1'($urandom);
+    flit.tail   = 1'($urandom);
+    flit.poison = 1'($urandom);
+    flit.vc     = VcWidth'($urandom);
+    for (int i = 0; i < FlitWidth / 32; i++) flit.data[i*32+:32] = $urandom;
+    return flit;
+  endfunction
+
   function automatic string name();
     return $sformatf("link %0d", PortIndex);
   endfunction
@@ -97,8 +111,9 @@ module cj_link_model
       open_vc = -1;
       clear_receive();
       clear_transmit();
-      req_seen <= 1'b0;
+      req_seen  <= 1'b0;
       link_seen <= 1'b0;
+      noise_left = 0;
       flit_o <= '0;
       credit_o <= '0;
       sleep_ack_o <= 1'b0;
@@ -240,6 +255,19 @@ module cj_link_model
         credit_o <= '{valid: 1'b1, vc: VcWidth'(vc)};
       end else begin
         credit_o <= '0;
+      end
+
+      // Credit at the fall edge, then noise. These override the lanes above, which carry nothing
+      // real by then, except that a flit still due at the fall edge keeps the flit lane.
+      if (s.fall_armed) begin
+        s.fall_armed = 0;
+        noise_left   = s.noise_cycles;
+        credit_o <= '{valid: 1'b1, vc: VcWidth'(s.fall_credit_vc)};
+        if (pin_packet == null) flit_o <= noise_flit();
+      end else if (!link_up_i && noise_left > 0) begin
+        noise_left--;
+        credit_o <= '{valid: 1'($urandom), vc: VcWidth'($urandom)};
+        flit_o   <= noise_flit();
       end
 
       rx_idle[PortIndex] = flit_due.size() == 0 && credit_in_due.size() == 0;

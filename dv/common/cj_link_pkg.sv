@@ -37,6 +37,13 @@ package cj_link_pkg;
     bit wake_worst;
     bit paused;
 
+    // Pins around a link fall. Once armed, the model puts a credit for fall_credit_vc on the lane
+    // at its next edge, which must be the edge where link-up falls, and then drives random flits
+    // and credits on both lanes for noise_cycles cycles of link down.
+    bit fall_armed;
+    int fall_credit_vc;
+    int noise_cycles;
+
     // Downstream buffer behind the transmit side
     int out_depth;
     int out_class_cap[2];
@@ -56,6 +63,9 @@ package cj_link_pkg;
       wake_latency = 20;
       wake_worst = 0;
       paused = 0;
+      fall_armed = 0;
+      fall_credit_vc = 0;
+      noise_cycles = 0;
     endfunction
   endclass
 

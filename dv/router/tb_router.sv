@@ -21,6 +21,7 @@ module tb;
   credit_t [NumPorts-1:0] rx_credit;
   flit_t [NumPorts-1:0] tx_flit;
   credit_t [NumPorts-1:0] tx_credit;
+  logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] credit_used;
   logic [NumPorts-1:0] tx_sleep_req;
   logic [NumPorts-1:0] tx_sleep_ack;
   logic [NumPorts-1:0] link_up;
@@ -197,6 +198,7 @@ module tb;
       .drained_o(drained),
       .drop_event_o(drop_event),
       .discard_event_o(discard_event),
+      .credit_used_o(credit_used),
       .divert_event_o(divert_event)
   );
 
@@ -334,6 +336,75 @@ module tb;
       end
       owed_last   = rst_n ? owed : 0;
       owed_now[p] = owed_last;
+    end
+  end
+
+  // Credit counts across a link fall. A request picks a VC, owed at the far end (2) or not (1),
+  // checks the output's counts against what the link model owes and arms the link model, whose
+  // next edge is the fall. Until link-up rises again the counts must read what was owed at the
+  // fall or zero, and never anything between.
+  int fall_request[NumPorts];
+  int fall_vc[NumPorts];
+  int fall_episodes[3];
+  int fall_checks;
+
+  function automatic string counts_text(int counts[NumVcs]);
+    string text;
+    text = "";
+    for (int v = 0; v < NumVcs; v++) text = {text, $sformatf(" %0d", counts[v])};
+    return text;
+  endfunction
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_fall
+    int owed  [NumVcs];
+    int watch;
+
+    always @(negedge clk) begin
+      int seen[NumVcs];
+      int picks[$];
+      bit as_owed;
+      bit as_reset;
+      string seen_text;
+      string owed_text;
+      for (int v = 0; v < NumVcs; v++) seen[v] = int'(credit_used[p][v]);
+      seen_text = counts_text(seen);
+
+      if (fall_request[p] != 0) begin
+        picks.delete();
+        for (int v = 0; v < NumVcs; v++) begin
+          owed[v] = gen_link[p].link.out_occupancy[v];
+          if ((owed[v] > 0) == (fall_request[p] == 2)) picks.push_back(v);
+        end
+        owed_text = counts_text(owed);
+        if (seen != owed)
+          board.error($sformatf("output %0d: counts%s before the fall, far end holds%s", p, seen_text, owed_text));
+        if (picks.size() == 0) begin
+          board.error($sformatf("output %0d: no VC fits the fall, far end holds%s", p, owed_text));
+          fall_vc[p] = 0;
+        end else begin
+          fall_vc[p] = picks[$urandom%picks.size()];
+        end
+        fall_episodes[fall_request[p]]++;
+        setting[p].fall_credit_vc = fall_vc[p];
+        setting[p].fall_armed = 1;
+        fall_request[p] = 0;
+        watch = 1;
+
+      end else if (watch == 2 && link_up[p]) begin
+        watch = 0;
+
+      end else if (watch != 0) begin
+        if (watch == 1 && (link_up[p] || !tx_credit[p].valid || int'(tx_credit[p].vc) != fall_vc[p]))
+          board.error($sformatf("output %0d: the credit for VC %0d missed the fall cycle", p, fall_vc[p]));
+        watch = 2;
+        owed_text = counts_text(owed);
+        as_owed = seen == owed;
+        as_reset = 1;
+        for (int v = 0; v < NumVcs; v++) if (seen[v] != 0) as_reset = 0;
+        fall_checks++;
+        if (!as_owed && !as_reset)
+          board.error($sformatf("output %0d: counts%s while link down, owed at the fall%s", p, seen_text, owed_text));
+      end
     end
   end
 
@@ -1266,6 +1337,64 @@ module tb;
   endtask
 
 
+  // Link-up of each port in turn falls with a credit on its credit lane in the same cycle, for a
+  // VC with nothing outstanding, or with +owed for one whose flits the far end still holds. Both
+  // lanes carry noise while the link is down, and after it comes back packets through the port in
+  // both directions are checked like any others.
+  task automatic run_fallcredit();
+    bit owed;
+    int rounds;
+    int victims[$];
+    owed   = $test$plusargs("owed");
+    rounds = 2;
+    void'($value$plusargs("rounds=%d", rounds));
+    quiet_links();
+    for (int p = 0; p < NumPorts; p++) if (enabled(p) && cfg.port[p].role != RoleLoopback) victims.push_back(p);
+
+    for (int round = 0; round < rounds; round++) begin
+      foreach (victims[i]) begin
+        int victim;
+        cj_packet sent[$];
+        victim = victims[i];
+
+        // Traffic through the port, then quiet, with the far end holding its flits if owed
+        setting[victim].release_percent = owed ? 0 : 100;
+        for (int n = 0; n < packets_per_port; n++) begin
+          sent.push_back(make_packet(random_port(victim), victim, 0));
+          sent.push_back(make_packet(victim, -1, 0, victim));
+        end
+        foreach (sent[j]) push(sent[j]);
+        foreach (sent[j]) wait_done(sent[j]);
+        while (!rx_idle[victim] || (!owed && !tx_idle[victim])) wait_cycles(1);
+        wait_cycles(4);
+
+        // Fall with the credit, noise while down
+        setting[victim].noise_cycles = 9;
+        fall_request[victim] = owed ? 2 : 1;
+        @(posedge clk);
+        link_up[victim] <= 1'b0;
+        wait_cycles(12);
+        setting[victim].release_percent = 100;
+        while (!link_ready[victim]) wait_cycles(1);
+        link_up[victim] <= 1'b1;
+
+        // Traffic after the link is back
+        sent.delete();
+        for (int n = 0; n < packets_per_port; n++) begin
+          sent.push_back(make_packet(random_port(victim), victim, 0));
+          sent.push_back(make_packet(victim, -1, 0, victim));
+          sent.push_back(make_packet(random_port(), -1, 0));
+        end
+        foreach (sent[j]) push(sent[j]);
+        drain();
+      end
+    end
+    $display("fallcredit: %0d falls with a credit for an owed VC, %0d for a VC owing none, %0d down cycles checked",
+             fall_episodes[2], fall_episodes[1], fall_checks);
+    if (fall_episodes[1+owed] != rounds * victims.size() || fall_checks == 0)
+      board.error("the link falls did not all take place");
+  endtask
+
   // Port record for the gate-level power run: inputs and outputs of every cycle from reset,
   // sampled at the falling edge, with the measured window marked
   int record_fd;
@@ -1418,6 +1547,7 @@ module tb;
       "overlap": run_overlap();
       "gap": run_gap();
       "filler": run_filler();
+      "fallcredit": run_fallcredit();
       "power": run_power();
 
       "quiet": run_quiet();
