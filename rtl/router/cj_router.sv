@@ -101,8 +101,13 @@ module cj_router #(
     end
   end
 
-  // Congestion estimates
-  ugal_table_t reeval_table;
+  // Congestion estimates. The sleep acknowledge is gated by link-up here, and each credit at its
+  // credit manager, because the registered link state still reads up in the first cycle that
+  // link-up is low.
+  ugal_table_t                reeval_table;
+  logic        [NumPorts-1:0] sleep_ack_up;
+
+  assign sleep_ack_up = tx_sleep_ack_i & link_up_i;
 
   cj_ugal #(
       .Cfg(Cfg)
@@ -112,7 +117,7 @@ module cj_router #(
       .cfg_i        (cfg_i),
       .credit_used_i(credit_used_o),
       .sleep_req_i  (tx_sleep_req_o),
-      .sleep_ack_i  (tx_sleep_ack_i),
+      .sleep_ack_i  (sleep_ack_up),
       .link_state_i (link_state),
       .estimate_o   (estimate_o),
       .table_o      (reeval_table)
@@ -227,9 +232,10 @@ module cj_router #(
 
   // Link guards, credit managers and output ports
   for (genvar p = 0; p < NumPorts; p++) begin : g_output
-    role_e                                  role;
-    logic  [CountWidth-1:0]                 depth;
-    logic  [           1:0][CountWidth-1:0] class_cap;
+    role_e                                    role;
+    logic    [CountWidth-1:0]                 depth;
+    logic    [           1:0][CountWidth-1:0] class_cap;
+    credit_t                                  credit;
 
     assign role = cfg_i.port[p].role;
 
@@ -267,6 +273,11 @@ module cj_router #(
         .active_o    (guard_active[p])
     );
 
+    always_comb begin
+      credit       = tx_credit_i[p];
+      credit.valid = tx_credit_i[p].valid && link_up_i[p];
+    end
+
     cj_credit_mgr #(
         .Cfg(Cfg)
     ) u_credit_mgr (
@@ -277,7 +288,7 @@ module cj_router #(
         .class_cap_i  (class_cap),
         .draw_i       (draw[p]),
         .draw_length_i(draw_length[p]),
-        .credit_i     (tx_credit_i[p]),
+        .credit_i     (credit),
         .ready_o      (ready[p]),
         .used_o       (credit_used_o[p]),
         .idle_o       (credit_idle[p]),
