@@ -326,12 +326,11 @@ where U[p][c] is the sum of used[v] over the three VCs of class c (the flits sen
 see `Credit channel`_) and S[p] is 1 while the sleep request or the sleep acknowledge of output p is high,
 else 0. A port that is asleep or waking is therefore charged the penalty on top of its queue. A decision made
 in cycle t uses the counts and handshake levels of cycle t - 2. The count of a cycle is the value before that
-cycle's credits and draws. From the cycle after ``link_up_i`` is first low until the output sends again
-(see `Link up and link ready`_), both estimates of the port are 2047. The estimate exists for every port,
-whatever its role. A change of a count or
-handshake level in cycle c reaches the estimate registers at the end of cycle c and the copies that the
-decisions read at the end of cycle c + 1, so the estimator loads in those two cycles and not after
-(see `Idle power`_).
+cycle's credits and draws. From the cycle after ``link_up_i`` is first low until the output sends again (see
+`Link up and link ready`_), both estimates of the port are 2047. The estimate exists for every port, whatever
+its role. A change of a count or handshake level in cycle c reaches the estimate registers at the end of cycle
+c and the copies that the decisions read at the end of cycle c + 1, so the estimator loads in those two cycles
+and not after (see `Idle power`_).
 
 Source decision
 '''''''''''''''
