@@ -6,7 +6,7 @@ import sys
 from collections import OrderedDict, defaultdict
 from pathlib import Path
 
-SECTIONS = ("repair", "unclocked", "wns", "tns", "counts", "kinds", "paths", "slews", "through", "end")
+SECTIONS = ("repair", "unclocked", "wns", "tns", "counts", "kinds", "paths", "config", "slews", "through", "end")
 SHOWN_PAIRS = 20
 SHOWN_KINDS = 30
 SHOWN_JOINS = 10
@@ -71,6 +71,52 @@ def kinds_of(lines):
     if not kinds:
         fail("no endpoint in the kinds section")
     return kinds
+
+
+def config_of(lines, kinds):
+    """Endpoints reached from the cfg_i ports, by kind, and the worst path from them."""
+    ports = count_value(lines[:1], "ports")
+    if ports == 0:
+        if any(line.strip() for line in lines[1:]):
+            fail("the config section lists paths but no cfg_i port")
+        return None
+    config = {"ports": ports, "endpoints": count_value(lines[1:2], "endpoints"),
+              "failing": count_value(lines[2:3], "failing"), "kinds": {}}
+    rest = lines[3:]
+    if "path" not in (line.strip() for line in rest):
+        fail("no worst path in the config section")
+    split = [line.strip() for line in rest].index("path")
+    for line in rest[:split]:
+        m = re.match(r"^(-?\d+) (\d+) (\d+) (\S+)$", line.strip())
+        if not m:
+            fail(f"unparsed config line: {line.strip()}")
+        slack, reached, failing, kind = int(m.group(1)), int(m.group(2)), int(m.group(3)), m.group(4)
+        if kind not in kinds or slack < kinds[kind][0]:
+            fail(f"cfg_i reaches {kind} at {slack} ps, which the kinds section does not allow")
+        config["kinds"][kind] = (slack, reached, failing)
+    if not config["kinds"]:
+        fail("the cfg_i ports reach no timed endpoint")
+    if sum(entry[1] for entry in config["kinds"].values()) != config["endpoints"]:
+        fail("the endpoints of the cfg_i kinds do not add up to the count")
+    if sum(entry[2] for entry in config["kinds"].values()) != config["failing"]:
+        fail("the failing counts of the cfg_i kinds do not add up to the count")
+
+    # The worst path must start at a cfg_i port and carry the worst slack of the kinds
+    path = joined(rest[split + 1:])
+    text = [line.strip() for line in path]
+    start = next((m for m in (re.match(r"^Startpoint: (\S+) \((.*)\)", line) for line in text) if m), None)
+    end = next((m for m in (re.match(r"^Endpoint: (\S+) \((.*)\)", line) for line in text) if m), None)
+    slack = next((m for m in (re.match(r"^(-?\d+(?:\.\d+)?)\s+slack \((VIOLATED|MET)\)", line) for line in text)
+                  if m), None)
+    if not (start and end and slack):
+        fail("unparsed worst path in the config section")
+    if not start.group(1).startswith("cfg_i") or "port" not in start.group(2):
+        fail(f"the worst cfg_i path starts at {start.group(1)}")
+    worst = min(entry[0] for entry in config["kinds"].values())
+    if abs(float(slack.group(1)) - worst) > 1:
+        fail(f"the worst cfg_i path has {slack.group(1)} ps, its kinds {worst} ps")
+    config.update(worst=worst, start=start.group(1), end=end.group(1), lines=path)
+    return config
 
 
 def read_instances(out):
@@ -246,7 +292,7 @@ def slew_lines(out, lines, violations):
     return result
 
 
-def write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs):
+def write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs, config):
     text = [f"# {top} at 2,604 ps, slow corner", "",
             f"WNS {wns:.0f} ps, TNS {tns:.0f} ps, {failing} of {endpoints} endpoints failing, "
             f"{repair['cells'][1]} cells after repair.", "",
@@ -261,6 +307,13 @@ def write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds,
              "| Worst slack (ps) | Failing | Kinds | Start module | End module |", "|---:|---:|---:|---|---|"]
     for (start, end), pair in sorted(pairs.items(), key=lambda item: item[1]["slack"]):
         text.append(f"| {pair['slack']:.0f} | {pair['failing']} | {pair['kinds']} | {start} | {end} |")
+    if config is not None:
+        text += ["", "## Paths from cfg_i", "",
+                 f"Worst {config['worst']} ps, {config['failing']} of {config['endpoints']} endpoints reached "
+                 f"failing, worst path from `{config['start']}` to `{config['end']}`.", "",
+                 "| Slack (ps) | Reached | Failing | Endpoint kind |", "|---:|---:|---:|---|"]
+        for kind, (slack, reached, failing) in sorted(config["kinds"].items(), key=lambda item: item[1][0])[:SHOWN_KINDS]:
+            text.append(f"| {slack} | {reached} | {failing} | `{kind}` |")
     (out / "summary.md").write_text("\n".join(text) + "\n")
 
 
@@ -294,6 +347,7 @@ def main(out):
     paths = paths_of(found["paths"], top, read_instances(out))
     if not paths:
         fail("no timed path in the paths section")
+    config = config_of(found["config"], kinds)
 
     cells_before, cells_after = repair["cells"]
     print(f"cells {cells_before} from Yosys, {cells_after} after ties and repair_design (every instance counted)")
@@ -326,7 +380,7 @@ def main(out):
     print("\n" + "\n".join(lines))
     print("\n" + "\n".join(join_lines(out)))
     print("\n" + "\n".join(slew_lines(out, found["slews"], repair["slew_violations"][1])))
-    write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs)
+    write_markdown(out, top, repair, wns, tns, failing, endpoints, paths, kinds, pairs, config)
 
     through = []
     for line in found["through"]:
@@ -338,8 +392,20 @@ def main(out):
     for slack, source, target in sorted(through):
         print(f"  {slack:7d}  {source} -> {target}")
 
+    if config is None:
+        print(f"\n{top} has no cfg_i ports")
+    else:
+        print(f"\npaths from the {config['ports']} cfg_i ports: worst {config['worst']} ps, "
+              f"{config['failing']} of {config['endpoints']} endpoints reached fail, in {len(config['kinds'])} kinds "
+              "(worst slack in ps, endpoints reached, failing)")
+        for kind, (slack, reached, failing) in sorted(config["kinds"].items(), key=lambda item: item[1][0])[:SHOWN_KINDS]:
+            print(f"  {slack:7d} {reached:6d} {failing:6d}  {kind}")
+
     print("\nworst path")
     print("\n".join(paths[0]["lines"]))
+    if config is not None:
+        print("\nworst path from cfg_i")
+        print("\n".join(config["lines"]))
 
 
 if __name__ == "__main__":

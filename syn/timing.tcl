@@ -54,6 +54,13 @@ report_tns -max -digits 0 >> $report
 # Endpoints of one register or port bus form a kind. We list the worst slack and the failing
 # count of every kind and the worst path of the worst kinds, so that one wide failing bus does
 # not fill the report on its own.
+proc kind_of {pin} {
+  regsub {/[^/\[\]]+$} [get_full_name $pin] {} kind
+  regsub {_[A-Za-z0-9]+x[0-9]+(p[0-9]+)?_ASAP7.*$} $kind {} kind
+  regsub -all {\[[0-9]+\]} $kind {[*]} kind
+  return $kind
+}
+
 set worst [dict create]
 set failing [dict create]
 set total 0
@@ -63,9 +70,7 @@ foreach pin [sta::endpoints] {
     continue
   }
   incr total
-  regsub {/[^/\[\]]+$} [get_full_name $pin] {} kind
-  regsub {_[A-Za-z0-9]+x[0-9]+(p[0-9]+)?_ASAP7.*$} $kind {} kind
-  regsub -all {\[[0-9]+\]} $kind {[*]} kind
+  set kind [kind_of $pin]
   if {![dict exists $worst $kind] || $slack < [lindex [dict get $worst $kind] 0]} {
     dict set worst $kind [list $slack $pin]
   }
@@ -91,6 +96,59 @@ foreach item [lrange $kinds 0 59] {
   close $file
   report_checks -path_delay max -to [lindex [dict get $worst $kind] 1] -format full -fields {fanout} \
     -digits 0 >> $report
+}
+
+# Paths from the configuration inputs
+# The kinds above take every start point together. cfg_i has its own input delay, so we list the
+# endpoints it reaches by kind, with their worst slack from cfg_i alone and the worst such path.
+set config_inputs [get_ports -quiet cfg_i*]
+set file [open $report a]
+puts $file "== config"
+puts $file "ports [llength $config_inputs]"
+close $file
+if {[llength $config_inputs] > 0} {
+  set limit [expr {$total + 1}]
+  set path_ends [find_timing_paths -from $config_inputs -path_delay max -group_path_count $limit \
+    -endpoint_path_count 1]
+  if {[llength $path_ends] >= $limit} {
+    error "cfg_i reaches more paths than the $total timed endpoints"
+  }
+
+  set reached [dict create]
+  foreach path_end $path_ends {
+    set pin [get_property $path_end endpoint]
+    set slack [get_property $path_end slack]
+    set name [get_full_name $pin]
+    if {![dict exists $reached $name] || $slack < [lindex [dict get $reached $name] 1]} {
+      dict set reached $name [list [kind_of $pin] $slack]
+    }
+  }
+
+  set config_worst [dict create]
+  set config_count [dict create]
+  set config_failing [dict create]
+  set config_fails 0
+  dict for {name entry} $reached {
+    lassign $entry kind slack
+    if {![dict exists $config_worst $kind] || $slack < [dict get $config_worst $kind]} {
+      dict set config_worst $kind $slack
+    }
+    dict incr config_count $kind
+    dict incr config_failing $kind [expr {$slack < 0}]
+    incr config_fails [expr {$slack < 0}]
+  }
+
+  set file [open $report a]
+  puts $file "endpoints [dict size $reached]"
+  puts $file "failing $config_fails"
+  foreach item [lsort -real -index 1 [lmap {kind slack} $config_worst {list $kind $slack}]] {
+    lassign $item kind slack
+    puts $file [format "%.0f %d %d %s" $slack [dict get $config_count $kind] \
+      [dict get $config_failing $kind] $kind]
+  }
+  puts $file "path"
+  close $file
+  report_checks -path_delay max -from $config_inputs -format full -fields {fanout} -digits 0 >> $report
 }
 
 # Paths straight from an input pin to an output pin, worst slack per pair of buses
