@@ -854,8 +854,10 @@ the module's mapped netlist and its children's repairs.
 Clocks are ideal and only data pins are timed. The reset is false-pathed and recovery and removal checks are
 off, because the reset tree is not buffered yet. Every input and output has 1,042 ps (40% of the cycle)
 outside the block, which leaves 1,562 ps from a pin to the first flop and 520 ps for a path that passes
-from an input straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone,
-which has no outside delay because it comes straight from the cj_regs flops.
+from an input straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone.
+It is driven by the cj_regs flops in cj_dfr, so we give it 350 ps: about 100 ps for the flop's clock to
+output into a buffered load and 250 ps for the route from cj_regs to the farthest port of the router. The
+layout constraints use the same figure.
 
 Reports
 ~~~~~~~
@@ -872,9 +874,17 @@ parent's repair. For the max-slew violations of the joined netlist it finds the 
 violating net, its leaf loads and their capacitance, and sorts the nets into those driven from a pin that
 violates too, those that leave the driver's module and would be within the limit if a BUFx2 drove them (as
 the parent's repair assumed), those that would not, and those that stay inside one module. It writes the
-kinds and groups as a table to ``summary.md`` in the build folder. It fails
-when the report, a section, a count or the list of joining nets is missing, when a path cannot be parsed,
-when the slew trace does not account for every violating pin or when OpenSTA reported an error.
+kinds and groups as a table to ``summary.md`` in the build folder.
+
+The kinds mix every start point, so the paths that start at ``cfg_i`` get a section of their own. For
+every kind that the ``cfg_i`` ports reach, it gives the worst slack of a path from ``cfg_i``, the number of
+endpoints reached and the number failing, followed by the worst of those paths in full. A top without
+``cfg_i`` ports (cj_dfr) says so in that section.
+
+The summary fails when the report, a section, a count or the list of joining nets is missing, when a path or
+a line of the ``cfg_i`` section cannot be parsed, when the ``cfg_i`` counts do not add up or its worst path
+disagrees with its kinds, when the slew trace does not account for every violating pin or when OpenSTA
+reported an error.
 
 Every step writes its wall time and peak memory to ``times.txt`` in the build folder, and
 ``repair_modules.txt`` gives each module's cells, area, violations, run time and memory.
@@ -943,11 +953,12 @@ cj_ugal table through cj_progressive to ``rx_head_ports_o``  progressive  907 ps
 ``link_up_i`` through the input port to ``active_o``         progressive  1,327 ps  +235 ps
 ===========================================================  ===========  ========  =========
 
-The configuration path had +439 ps in the endpoint timed alone, where ``cfg_i`` arrives at the clock edge,
-so the clock-to-output of the cj_regs flops and their buffering cost 70 ps. The worst path left in the
-counters slice starts at a pin that keeps its unit budget, ``sleep_ack_i`` into the sleep time base of
-cj_regs (+250 ps). Before the re-evaluation table held the compare results, the two progressive paths reached
-the input list at 1,422 ps and the head report at 1,168 ps.
+On the same RTL the configuration path had +439 ps in the endpoint timed alone with ``cfg_i`` at the clock
+edge, so in the slice the clock-to-output of the cj_regs flops and their buffering cost 70 ps. The slice has
+no wires, so the route from cj_regs across the die is not in that figure, and the constraints allow 350 ps
+for both. The worst path left in the counters slice starts at a pin that keeps its unit budget,
+``sleep_ack_i`` into the sleep time base of cj_regs (+250 ps). Before the re-evaluation table held the compare
+results, the two progressive paths reached the input list at 1,422 ps and the head report at 1,168 ps.
 
 In the slice the table of cj_ugal feeds one input port, and in the router it feeds 23. With four ports
 (``SYN_PARAMS=Ports=4``) the head report arrives at 939 ps and the input list at 1,092 ps, and a tree for 23
@@ -997,33 +1008,68 @@ combinational path:
 ===========================  ===========  ===========================================================
 Path                         Slack        Reason
 ===========================  ===========  ===========================================================
-``cfg_i`` to ``slv_resp_o``  +1,512 ps    AWREADY and ARREADY are ANDed with ``CTRL.ENABLE``, which
+``cfg_i`` to ``slv_resp_o``  +1,162 ps    AWREADY and ARREADY are ANDed with ``CTRL.ENABLE``, which
                                           comes straight from a cj_regs flop. A copy of ENABLE in the
                                           endpoint would make it act a cycle later than the register
                                           rules allow, and the gated request side would have to open
                                           its clock on every change of ENABLE to keep the copy true.
 ===========================  ===========  ===========================================================
 
-=========================  =================  ===================  ===========  ===============  ========================================
-Netlist                    Cells              Area                 Worst slack  ``slv_resp_o``   Worst path
-=========================  =================  ===================  ===========  ===============  ========================================
-decoded ready flags        267,285 / 308,736  64,265 / 68,464 µm²  +311 ps      +612 ps          ``estimate_i`` to the inject stage
-registered AXI outputs     266,533 / 307,976  64,226 / 68,422 µm²  +240 ps      +1,420 ps        ``estimate_i`` to the inject stage
-=========================  =================  ===================  ===========  ===============  ========================================
+The endpoint meets the clock at the slow corner with ``cfg_i`` arriving 350 ps into the cycle. The figures
+below come from ``make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f`` on the current RTL. We timed its
+netlist a second time with ``SYN_TIMING_ONLY=1`` for the report's ``cfg_i`` section, and both timings gave
+the same figures:
 
-Both rows are ``make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f``, the first on the RTL with the
-ready flags decoded from state, the second on the RTL described above. Cells and area are given from Yosys
-and after repair. No endpoint fails in either run (50,897 and 50,900 timed endpoints). The slack of
-``slv_resp_o`` is against the 1,042 ps left for the outside, so its worst bit (AWREADY behind the ENABLE
-gate) now arrives 142 ps into the cycle. ``mst_req_o`` went from +1,376 ps to +1,416 ps. The paths from
-``slv_req_i`` into the split's state registers got longer (worst +1,120 ps before, +941 ps now, against
-1,562 ps), because the W beat now also steers the ready flops. ``estimate_i`` leaves the broadcast flops
+==========================  ==========  ============
+Figure                      From Yosys  After repair
+==========================  ==========  ============
+cells                       400,444     468,979
+area (cells and macros)     83,674 µm²  90,737 µm²
+max slew violations         4,992       0
+max capacitance violations  5           0
+==========================  ==========  ============
+
+None of the 73,219 timed endpoints fails, and the worst slack is +93 ps, on a path from ``cfg_i``. The next
+kind is the injection staging, with +194 ps behind ``estimate_i``. ``estimate_i`` leaves the broadcast flops
 of cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
 
-The second run leaves 16 pins with a slew at most 1.2 ps over the 320 ps limit after repair, where the first
-left none. They sit on two RID bits of ``mst_resp_i``, input-port nets that fan out to seven gates of the
-first-beat register file and response flags in the target side, and ``repair_design`` does not buffer ports. Their slew comes from the BUFx2 that the SDC assumes as
-the driver of every input, so a real driver or the port buffering of a placed flow removes them.
+The ``cfg_i`` ports reach 9,686 endpoints in 92 kinds. The tightest are:
+
+========================================================  =================  =========
+Endpoint kind                                             Slack from cfg_i   Endpoints
+========================================================  =================  =========
+route registers of the Valiant pick (``u_detour/route``)  +93 ps             18
+read data of the eject banks                              +815 ps            512
+eject descriptor counts                                   +837 ps            5
+eject pending flags                                       +856 ps            30
+injection staging (``u_stage/mem_q``)                     +1,145 ps          180
+``slv_resp_o``                                            +1,162 ps          2
+target table (``u_target/table_q``)                       +1,221 ps          5,568
+========================================================  =================  =========
+
+The worst path starts at bit 1 of ``GROUP_COUNT`` and runs through the choice of the Valiant intermediate
+group in the inject stage's route computation, reaching the flop at 2,492 ps. ``IDS`` give the next two starts
+(+254 ps and +282 ps into the same flop). These registers are RWD and change only in a drained node, but we
+time their paths in a single cycle like the rest. Of the fields that may be written under traffic,
+``LIFETIME`` has the worst path (+815 ps, into the eject banks), followed by ``UGAL_THRESHOLD`` (+1,145 ps),
+``CTRL.ENABLE`` (+1,162 ps), ``TIMEOUT`` (+1,360 ps) and ``MODE`` (+1,871 ps). These per-field figures come
+from an OpenSTA query on the repaired netlist (``find_timing_paths -from`` the bits of each field).
+
+Registering the AXI outputs was measured on an earlier RTL with ``cfg_i`` at the clock edge:
+
+=========================  =================  ===================  ===========  ===============
+Netlist                    Cells              Area                 Worst slack  ``slv_resp_o``
+=========================  =================  ===================  ===========  ===============
+decoded ready flags        267,285 / 308,736  64,265 / 68,464 µm²  +311 ps      +612 ps
+registered AXI outputs     266,533 / 307,976  64,226 / 68,422 µm²  +240 ps      +1,420 ps
+=========================  =================  ===================  ===========  ===============
+
+Cells and area are given from Yosys and after repair. In both runs the worst path was ``estimate_i`` to
+the inject stage and no endpoint failed. With the outputs registered, ``mst_req_o`` went from +1,376 ps to
++1,416 ps, and the paths from ``slv_req_i`` into the split's state registers got longer (worst +1,120 ps
+before, +941 ps after, against 1,562 ps), because the W beat also steers the ready flops. The second run
+left 16 pins up to 1.2 ps over the 320 ps slew limit on two RID bits of ``mst_resp_i``, input-port nets
+that ``repair_design`` does not buffer. The current run leaves none.
 
 Router timing
 ~~~~~~~~~~~~~
@@ -1034,41 +1080,48 @@ per-module flow. The figures are sums over the module runs, each module counted 
 ==========================  ===================  ===================
 Figure                      From Yosys           After repair
 ==========================  ===================  ===================
-cells                       4,217,612            4,871,365
-area (cells and macros)     755,159 µm²          828,896 µm²
+cells                       4,218,028            4,871,908
+area (cells and macros)     755,213 µm²          828,960 µm²
 max slew violations         22,014               59 in the module runs, 4,432 in the joined netlist
 max capacitance violations  93                   0
 ==========================  ===================  ===================
 
 Numbering the heads from the first column-buffer stage saved 2,944 cells from Yosys and 3,872 after repair
-against the RTL before (4,220,556 and 4,875,237). On a machine shared with a CI run, mapping the whole
+against the RTL before it (4,220,556 and 4,875,237). On a machine shared with a CI run, mapping the whole
 router from an empty cache took 4 minutes, the repairs 41 minutes (cj_crossbar and cj_vc_alloc about half an
 hour each, because every row-bus bit fans out to 32 column buffers) and the OpenSTA step 16 minutes at a
 peak of 16.4 GB (about 3.4 KB per cell), so that step runs under ``SYN_LOCK``. With the cache filled, the
 change to the column buffers mapped and repaired again only cj_column_buffer, cj_xbar_output, cj_crossbar
 and cj_router.
 
-The router meets the clock at the slow corner. None of its 768,532 endpoints fails, and the worst kinds are
-the ones that came next before the change. The paths from the receive pins through the bank-avoid flags and
-the grant now end at flops that the grant only loads or counts:
+The router meets the clock at the slow corner with ``cfg_i`` arriving 350 ps into the cycle. None of its
+768,596 timed endpoints fails. The worst kind is ``wake_event_o`` (+12 ps), on a path from ``cfg_i`` (see
+`Configuration paths`_), and the next is the pool counts of the credit managers (+100 ps, from the link
+guard's state). The paths from the receive pins through the bank-avoid flags and the grant end at flops that
+the grant only loads or counts:
 
 ========================================================  ==========  ==========
-Endpoint kind                                             Before      After
+Endpoint kind                                             Before      Now
 ========================================================  ==========  ==========
 ``next_seq_q`` of the crossbar outputs                    -79 ps      +1,680 ps
 sequence numbers in the first column-buffer stage         -49 ps      removed
-``wake_event_o``                                          +47 ps      +47 ps
-pool counts of the credit managers                        +105 ps     +105 ps
+``wake_event_o``                                          +47 ps      +12 ps
+pool counts of the credit managers                        +105 ps     +100 ps
 column reservation counts (``reserved_q``)                            +269 ps
 registers of the switch input picks                                   +276 ps
 epoch counts of the input ports                                       +386 ps
 first column-buffer stage (``stage1_select_q``)                       +449 ps
 ========================================================  ==========  ==========
 
-The before figures are the ones recorded for the run on the RTL before the change, which named only the
-first four kinds. The path to ``next_seq_q`` now starts at the flops of the first column-buffer stage and
-passes only the adder over the eight rows, so most of the cycle is left. The OpenSTA step took 62 minutes at
-a peak of 16.4 GB, of which about 18 were spent waiting for the lock.
+The before figures are the ones recorded for the run on the RTL before the heads were numbered in the
+column buffers, with ``cfg_i`` at the clock edge, and name only the first four kinds. The path to
+``next_seq_q`` now starts at the flops of the first column-buffer stage and passes only the adder over the
+eight rows, so most of the cycle is left. Right after that change ``wake_event_o`` had +47 ps from the
+re-evaluation table, with ``cfg_i`` at the clock edge. Its worst path now starts at ``cfg_i``.
+
+The figures under Now and in the table above come from the current RTL with ``cfg_i`` at 350 ps. We timed
+its netlist a second time with ``SYN_TIMING_ONLY=1`` for the report's ``cfg_i`` section, and both timings
+gave the same figures. The OpenSTA step peaked at 16.5 GB.
 
 Before the change the router missed the clock by 79 ps. The total was -4,925 ps, and 150 of 769,812
 endpoints failed, all in two kinds: the sequence numbers of the crossbar outputs (``next_seq_q``, -79 ps,
@@ -1088,6 +1141,39 @@ input ports (-175 ps and -72 ps), the registers of the switch input picks (-78 t
 crossbar kinds (-91 ps and -60 ps). The changes described under `Allocation timing`_, `Output side timing`_
 and the input port removed all but the crossbar kinds.
 
+Configuration paths
+'''''''''''''''''''
+
+``cfg_i`` reaches 144,458 of the router's endpoints in 98 kinds, and none fails. The tightest kinds from
+``cfg_i`` are:
+
+==================================================  =================  =========
+Endpoint kind                                       Slack from cfg_i   Endpoints
+==================================================  =================  =========
+``wake_event_o``                                    +12 ps             32
+``conflict_event_o``                                +249 ps            32
+column reservation counts (``reserved_q``)          +328 ps            1,024
+column clock gates of the power manager             +356 ps            32
+registers of the switch input picks                 +368 ps            160
+input list window (``window_q``)                    +417 ps            4,368
+input list entries (``entry_o``)                    +436 ps            13,104
+output clock gates of the power manager             +903 ps            32
+==================================================  =================  =========
+
+The worst path starts at bit 1 of ``GROUP_COUNT``, which the receive stage of an input port compares with the
+destination group of the head in its receive register to decide a drop. It continues through the head report,
+the OR over the inputs and the busy term of output port 29, and reaches ``wake_event_o`` at 1,550 ps, against
+the 1,562 ps that the output budget leaves. cj_dfr leaves ``wake_event_o`` open, because cj_regs counts wakes
+from the sleep handshake, so in the node this path ends at no flop. ``conflict_event_o`` feeds the bellow
+conflict counters of cj_regs.
+
+The fields behind the tightest paths are all RWD and change only in a drained node: ``GROUP_COUNT`` (+12 ps),
+``PORT_CFG`` (+71 ps), ``ROUTER_COUNT`` (+107 ps) and ``IDS`` (+133 ps), each to ``wake_event_o``. Of the
+fields that may be written under traffic, the router reads ``IDLE_TIME`` (worst +764 ps, to ``wake_event_o``),
+``UGAL_THRESHOLD`` (+1,208 ps, into the re-evaluation table) and ``SLEEP_PENALTY`` (+1,318 ps, into the
+estimates of cj_ugal). These per-field figures come from an OpenSTA query on the repaired netlist
+(``find_timing_paths -from`` the bits of each field), which also gave the path through the table below.
+
 Slew violations
 '''''''''''''''
 
@@ -1101,8 +1187,8 @@ artifact of the model but nets that the pre-placement repair does not buffer. Ru
 ``syn/repair.tcl`` again on the mapped top module with a second, plain ``repair_design`` after the first
 gave the same 59 violations, and the second pass inserted no buffer. Why the repair leaves this bus alone
 while it buffers other nets between children in the same run has not been traced. The joined netlist is
-timed with these slews as they are, and they matter: the worst path of the router, to ``wake_event_o`` (+47
-ps), starts at bit 646 of the table, one of the 59 nets.
+timed with these slews as they are, and they matter: the worst path through the table, to ``wake_event_o``
+(+47 ps), starts at bit 646, one of the 59 nets.
 
 In the joined netlist OpenSTA counts 4,432 violating pins, and the slew trace of the report puts every one
 of them on the same bus. They sit on 49 nets driven by INVx2 and INVx3 cells inside cj_ugal onto
@@ -1114,9 +1200,9 @@ with a registered copy per group of input ports, is therefore all that is left t
 has not been done.
 
 cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
-300,000, it comes to about 7.3 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
-step would need about 23 GB, more than this 24 GB machine has beside other jobs. The paths between the
-router, the endpoints and the register block are therefore timed in the slices of `Timing across units`_.
+469,000, it comes to about 8.7 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
+step would need about 28 GB, more than this 24 GB machine has. The paths between the router, the endpoints and
+the register block are therefore timed in the slices of `Timing across units`_.
 
 The runs before the repair step had only abc's buffering, and the summary then estimated which failures a buffered cross-module net would remove, at 50 ps per factor of
 ten in fanout. After the allocation stage registered its VC grant and moved the credit check to
@@ -1224,7 +1310,8 @@ registers to the output port's enable             cj_syn_drain    1,067 ps    80
 ================================================  ==============  ==========  ==========
 
 The last row is an arrival time, not a slack. ``idle_time_i`` is now the worst pin of the output port, but in
-the router it comes straight from the ``IDLE_TIME`` flops of cj_regs and arrives at the start of the cycle.
+the router it is the ``IDLE_TIME`` field of ``cfg_i``, which arrives 350 ps into the cycle, and its worst
+path there has +764 ps.
 The worst ``time_i`` path to a flop now ends at the expiry flag (before, at the idle timer's start), and it
 has room to spare, because in the router the time base leaves a flop instead of arriving 1,042 ps into the
 cycle. cj_power_mgr alone meets with 1,451 ps to spare, since every enable is one OR of the region's reports.

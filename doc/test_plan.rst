@@ -1152,7 +1152,7 @@ Layout
 
 ``make pnr`` takes units of the design through the stock OpenROAD flow on ASAP7, from the RTL to a routed and
 filled layout, and checks each unit at a slow and a fast corner against the 2,604 ps clock. cj_router (4.9
-million cells after repair) and cj_endpoint (308,000) are far beyond what the flow lays out in a working day
+million cells after repair) and cj_endpoint (469,000) are far beyond what the flow lays out in a working day
 (about 30,000 cells an hour on 8 cores), so we lay out units instead. Every unit is built from the same
 ``syn/pnr/config.mk`` and ``syn/pnr/cj_pnr.sdc``, and ``UNIT`` picks its top and size. A unit runs at
 product size when it stays under 40,000 cells and at fewer ports otherwise. The reduced units are small
@@ -1208,17 +1208,19 @@ meets a flop of the same clock outside the unit:
 Ports                         Maximum delay  Minimum delay
 ============================  =============  =============
 inputs, ``rst_ni`` included   1,042 ps       30 ps
-``cfg_i``                     100 ps         30 ps
+``cfg_i``                     350 ps         30 ps
 outputs                       1,042 ps       -20 ps
 ============================  =============  =============
 
-The maximum delays give the outside 40% of the cycle, as in ``make synth``. The minimum input delay is the
-clock-to-output of a fast flop, and the minimum output delay allows the far flop 20 ps of hold. The reset is
-timed like any input, since the flow buffers its tree, so recovery and removal are checked. Port delays count
-from the clock at one of the unit's own flops (the first clock pin by name, ``-reference_pin``), because in
-the router the flops on the far side of a port hang on the same balanced clock tree. Counted from the bare
-clock port instead, a first run of the shallow buffer alone stopped in clock tree synthesis with 800 hold
-violations of up to 156 ps and the resizer's buffer limit reached.
+The maximum delays give the outside 40% of the cycle, as in ``make synth``. ``cfg_i`` leaves the cj_regs flops
+in cj_dfr and gets the same 350 ps as in ``make synth``, which covers the flop's clock to output and the route
+across the router. The minimum input delay is the clock-to-output of a fast flop, and the minimum output delay
+allows the far flop 20 ps of hold. The reset is timed like any input, since the flow buffers its tree, so
+recovery and removal are checked. Port delays count from the clock at one of the unit's own flops (the first
+clock pin by name, ``-reference_pin``), because in the router the flops on the far side of a port hang on the
+same balanced clock tree. Counted from the bare clock port instead, a first run of the shallow buffer alone
+stopped in clock tree synthesis with 800 hold violations of up to 156 ps and the resizer's buffer limit
+reached.
 
 Running it
 ~~~~~~~~~~
