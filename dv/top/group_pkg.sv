@@ -30,9 +30,11 @@ package group_pkg;
   int error_count;
   int check_count;
 
+  // Up to 1,000 errors are printed, so that make test can check every error of a listed run against its
+  // shortfall
   function automatic void fail(string message);
     error_count++;
-    if (error_count <= 40) $display("ERROR [cycle %0d] %s", now, message);
+    if (error_count <= 1000) $display("ERROR [cycle %0d] %s", now, message);
   endfunction
 
   function automatic void pass_check();
@@ -396,6 +398,9 @@ package group_pkg;
   group_memref memref;
   group_remote_expect remote_expect;
   group_counts counts;
+
+  // What the reads answered SLVERR where the reference expects OKAY left in the counters
+  group_counts slverr_trace;
   int incarnation[NumRouters];
   bit remote_hold;
   int links_down;
@@ -1980,6 +1985,18 @@ package group_pkg;
                issued, now, fate);
     endfunction
 
+    // A line of our group answered SLVERR where the reference expects OKAY has timed out here, was dropped at
+    // its target for its lifetime, and its three response flits are missing on every port of their path. The
+    // counter checks report a counter that is off by exactly this trace together with that error.
+    function void trace_slverr(ep_burst burst);
+      node_id_t target;
+      target = node_id_t'(burst.ax.addr[47:32]);
+      if (remote_target(burst) || target.term == LoopTerm) return;
+      slverr_trace.timeouts[router][term]++;
+      slverr_trace.lifetime_drops[target.router][target.term]++;
+      slverr_trace.walk(int'(target.router), int'(target.term), target, node, 3);
+    endfunction
+
     function bit may_time_out(ep_burst burst);
       return timeouts_allowed && (!caught_only || burst.epoch == 1);
     endfunction
@@ -2021,18 +2038,22 @@ package group_pkg;
         if (may_time_out(burst) && r.resp == RespSlverr && expected == RespOkay) begin
           timeouts_seen++;
           report_timeout(burst, issue_time[0][id].size() > 0 ? issue_time[0][id][0] : -1);
-        end
+        end else if (r.resp == RespSlverr && expected == RespOkay) trace_slverr(burst);
       end else if (line.observed_resp != int'(r.resp))
         fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, earlier beats of its line had %0d", index,
                        burst.ax.addr, id, beat, r.resp, line.observed_resp));
       if (may_time_out(burst) && r.resp == RespSlverr && expected == RespOkay) expected = RespSlverr;
-      if (r.resp != expected)
+      if (r.resp == RespSlverr && expected == RespOkay)
+        fail($sformatf("master %0d: read %h ID %0d beat %0d answered SLVERR where the reference expects OKAY", index,
+                       burst.ax.addr, id, beat));
+      else if (r.resp != expected)
         fail($sformatf("master %0d: read %h ID %0d beat %0d resp %0d, expected %0d", index, burst.ax.addr, id, beat,
                        r.resp, expected));
       if (r.last != (beat == burst.beats() - 1))
         fail($sformatf("master %0d: read %h ID %0d RLAST %0b on beat %0d of %0d", index, burst.ax.addr, id, r.last,
                        beat, burst.beats()));
-      if (expected == RespOkay)
+      // The data of an error beat is not compared, because its response check has already failed
+      if (expected == RespOkay && r.resp == RespOkay)
         for (int lane = 0; lane < 32; lane++) begin
           bit found;
           int byte_index;

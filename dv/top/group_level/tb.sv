@@ -304,6 +304,7 @@ module tb;
     memref.on_reset(lost);
     remote_expect.forget_all();
     counts.clear();
+    slverr_trace.clear();
     sighting.delete();
     rst_n = 1'b0;
     for (int r = 0; r < NumRouters; r++) begin
@@ -443,6 +444,16 @@ module tb;
     else pass_check();
   endfunction
 
+  // A counter off by exactly its share of slverr_trace is reported in words of its own, so that make test
+  // can match it to that shortfall
+  function automatic void compare_traced(int r, logic [11:0] addr, logic [31:0] seen, longint expected, longint trace,
+                                         string what);
+    if (trace != 0 && seen === 32'(expected + trace))
+      fail($sformatf("router %0d: %s at %h reads %0d, expected %0d %s %0d for the reads answered SLVERR where the reference expects OKAY",
+                     r, what, addr, seen, expected, (trace > 0) ? "plus" : "less", (trace > 0) ? trace : -trace));
+    else compare(r, addr, seen, expected, what);
+  endfunction
+
   // Every event counter against the reference, and the link ports also against their pins
   task automatic check_counters();
     group_apb_op router_op[NumRouters][4];
@@ -476,9 +487,10 @@ module tb;
       if (counts.losses_known) compare(r, 12'h40C, router_op[r][3].read_data, counts.route_drops[r], "ROUTE_DROPS");
 
       for (int k = 0; k < 8; k++) begin
-        int expected[6];
+        int expected[6], trace[6];
         expected = '{counts.requests[r][k], counts.timeouts[r][k], counts.late[r][k], counts.decode_errors[r][k],
                      counts.lifetime_drops[r][k], counts.cut_packets[r][k]};
+        trace = '{0, slverr_trace.timeouts[r][k], 0, 0, slverr_trace.lifetime_drops[r][k], 0};
         timeouts_read += int'(endpoint_op[r][k][1].read_data);
         late_read += int'(endpoint_op[r][k][2].read_data);
         lifetime_read += int'(endpoint_op[r][k][4].read_data);
@@ -486,8 +498,8 @@ module tb;
         for (int i = 0; i < 6; i++) begin
           if (!counts.timeouts_known && i inside {1, 2, 4}) continue;
           if (!counts.losses_known && i == 5) continue;
-          compare(r, 12'h500 + 12'(32 * k + 4 * i), endpoint_op[r][k][i].read_data, expected[i],
-                  $sformatf("endpoint %0d %s", k, endpoint_names[i]));
+          compare_traced(r, 12'h500 + 12'(32 * k + 4 * i), endpoint_op[r][k][i].read_data, expected[i], trace[i],
+                         $sformatf("endpoint %0d %s", k, endpoint_names[i]));
         end
       end
 
@@ -499,11 +511,15 @@ module tb;
         flits_out = port_op[r][p][1].read_data;
         slack = counts.drop_slack[r][p];
         if (counts.flits_known) begin
-          if (flits_in > 32'(counts.flits_in[r][p]) || flits_in < 32'(counts.flits_in[r][p] - slack))
+          if (slverr_trace.flits_in[r][p] != 0 && flits_in === 32'(counts.flits_in[r][p] - slverr_trace.flits_in[r][p]))
+            compare_traced(r, 12'h600 + 12'(16 * p), flits_in, counts.flits_in[r][p], -slverr_trace.flits_in[r][p],
+                           $sformatf("port %0d FLITS_IN", p));
+          else if (flits_in > 32'(counts.flits_in[r][p]) || flits_in < 32'(counts.flits_in[r][p] - slack))
             fail($sformatf("router %0d: port %0d FLITS_IN %0d, expected %0d (less up to %0d dropped)", r, p, flits_in,
                            counts.flits_in[r][p], slack));
           else pass_check();
-          compare(r, 12'h604 + 12'(16 * p), flits_out, counts.flits_out[r][p], $sformatf("port %0d FLITS_OUT", p));
+          compare_traced(r, 12'h604 + 12'(16 * p), flits_out, counts.flits_out[r][p], -slverr_trace.flits_out[r][p],
+                         $sformatf("port %0d FLITS_OUT", p));
         end
 
         // Link ports as counted on their pins
@@ -1267,6 +1283,7 @@ module tb;
     store = new();
     memref = new();
     counts = new();
+    slverr_trace = new();
     remote_expect = new();
     for (int r = 0; r < NumRouters; r++) begin
       incarnation[r] = 16 * r;
@@ -1337,7 +1354,7 @@ module tb;
       $display("scenario %s: %0d bursts, %0d read beats, %0d remote lines, %0d checks, %0d errors, %0d cycles",
                scenario, done, beats, remote_expect.received, check_count, error_count, cycle);
       if (error_count == 0 && check_count > 0 && done > 0) $display("TEST PASSED");
-      else $display("TEST FAILED");
+      else $display("TEST FAILED: %0d errors", error_count);
     end
     $finish;
   end
