@@ -1102,6 +1102,17 @@ to compile are listed in ``dv/product_tests.txt`` and run by ``make test-product
 at the product size too, but it builds one node as a Verilator hierarchical block (``dv/top/group_node.sv``)
 and links it four times.
 
+A run that fails today stays in the suite and is listed in ``dv/expected_fail.txt`` with the error message of
+its known shortfall, written as an extended regular expression. It counts as an expected failure (``XFAIL``)
+only when it ends normally with ``TEST FAILED: N errors`` and prints exactly N error lines, all matching that
+expression. Any other error line, an assertion, the cycle watchdog, the wall-clock limit, a crash or a missing
+verdict fails ``make test`` as in any other run. A run with more errors than its testbench prints (1,000 in
+the group test, 40 in the endpoint test) never counts as expected. For example, group_level ``shift +mode=2``
+is listed with ``group shift UGAL-L: accepted throughput 0\.[0-9]+, specified at least 0\.40$``, and if that
+run also lost a flit or tripped the watchdog, CI would fail. A listed run that passes is printed as ``PASS ...
+(listed in dv/expected_fail.txt)`` and does not fail ``make test``, so its line can be removed once the fix
+has landed.
+
 Every check script hands its work to make as a list of jobs. ``JOBS`` sets the number of job slots (the core
 count by default), and under ``make -j`` the scripts take their slots from the calling make, so in
 ``.ci/run`` lint, test, elaboration, coverage, mutants, formal and the gate check share the cores. Builds with the
@@ -1119,14 +1130,15 @@ only the few files its line changes. Every split file includes the model headers
 header. The slow half of each model gets a define of no other use (``CJ_SLOW_HALF``), because otherwise the
 two precompiled headers would share one cache key and every rebuild would miss on half of the files.
 
-Each mutant is applied to a copy of the tree of its own, built and run with the lines of ``run.args``. Once
-one of its runs has failed, the runs not yet started are skipped and the runs in progress are stopped. Runs
-listed in ``dv/expected_fail.txt`` fail on the unchanged tree, so a mutant skips them and the baseline of a
-test ignores them. Only a failing run kills a mutant, and the testbench's cycle watchdog counts as a failing
-run. A build error or the 1,200-second wall-clock limit of a run is reported as ``no-build`` or ``timeout``
-and fails ``make mutants``, as an unlisted survivor does. When ``test`` and ``mutants`` are goals of one make,
-as in ``.ci/run``, each mutant waits for make test's build of its configuration and takes make test's results
-as its baseline, so nothing is built or run twice.
+Each mutant is applied to a copy of the tree of its own, built and run with every line of ``run.args``, listed
+runs included. Once one of its runs has failed, the runs not yet started are skipped and the runs in progress
+are stopped. A run that fails kills the mutant, and the testbench's cycle watchdog counts as a failing run. A
+listed run that shows its shortfall alone does not kill, unless that run passed on the unchanged tree. The
+unchanged tree is a valid baseline for a test when none of its runs fails and at least one passes or shows its
+listed shortfall alone. A build error or the 1,200-second wall-clock limit of a run is reported as
+``no-build`` or ``timeout`` and fails ``make mutants``, as an unlisted survivor does. When ``test`` and
+``mutants`` are goals of one make, as in ``.ci/run``, each mutant waits for make test's build of its
+configuration and takes make test's results as its baseline, so nothing is built or run twice.
 
 Every build, run, lint and elaboration job writes its wall and CPU time beside its log, and
 ``scripts/cpu_times.sh build`` sums them per target. ``BUILD_LOCK=<file>`` makes every hierarchical build wait

@@ -133,7 +133,8 @@ run_one() {
     result="line-gone"
   else
     # A build error or a wall-clock time-out is never a kill. Only a failing run,
-    # which includes the testbench's cycle watchdog, kills the mutant.
+    # which includes the testbench's cycle watchdog, kills the mutant. A listed run that
+    # fails with its shortfall alone is no kill here, and report() decides it against the baseline.
     { time (cd "$copy" && MUTANT_RUNS=1 scripts/run_tests.sh "$out/runs/$id" 1 "$seed" "$test" > "$out/$id.log" 2>&1) || true; } 2> "$out/times/$id"
     if grep -q '(build' "$out/$id.log"; then
       result="no-build"
@@ -141,7 +142,7 @@ run_one() {
       result="timeout"
     elif grep -q '^FAIL' "$out/$id.log"; then
       result="killed"
-    elif grep -q '^PASS' "$out/$id.log"; then
+    elif grep -Eq '^(PASS|XFAIL)' "$out/$id.log"; then
       result="survived"
     else
       result="no-run"
@@ -213,33 +214,31 @@ plan() {
   } > "$makefile"
 }
 
-# True when a run of the test failed on the unchanged tree without being listed as an expected failure
-unlisted_failure() {
-  local test=$1 summary=$2 run entry known
+# True when a listed run that passes on the unchanged tree showed its shortfall under the mutant
+listed_pass_lost() {
+  local summary=$1 log=$2 run
   while read -r run; do
-    run=${run#FAIL }
-    known=0
-    while read -r entry; do
-      case "$entry" in '' | \#*) continue ;; esac
-      [[ "$run" == "$entry"* ]] && known=1
-    done < dv/expected_fail.txt
-    [ "$known" -eq 1 ] || return 0
-  done < <(grep -E "^FAIL $test( |$)" "$summary")
+    grep -qxF "PASS $run (listed in dv/expected_fail.txt)" "$summary" && return 0
+  done < <(sed -n 's/^XFAIL \(.*\) (its listed shortfall only, see .*)$/\1/p' "$log")
   return 1
 }
 
-# Results of every row. A mutant counts only if its test passed on the unchanged tree,
-# or a kill would mean nothing.
+# Results of every row. A mutant counts only if its test ran on the unchanged tree with every
+# run passing or failing with its listed shortfall alone, or a kill would mean nothing.
 report() {
-  local out=$1 id test summary
+  local out=$1 id test summary result
   declare -A base
   while IFS=$'\t' read -r test summary; do base[$test]=$summary; done < "$out/base.txt"
   while IFS=$'\t' read -r id test; do
     summary=${base[$test]:-}
-    if ! grep -Eq "^PASS $test( |$)" "$summary" 2> /dev/null || unlisted_failure "$test" "$summary"; then
+    if ! grep -Eq "^(PASS|XFAIL) $test( |$)" "$summary" 2> /dev/null || grep -Eq "^FAIL $test( |$)" "$summary"; then
       printf 'baseline-fail\t%s\t-\t%s\n' "$id" "$test"
+    elif ! result=$(cat "$out/results/$id" 2> /dev/null); then
+      printf 'no-run\t%s\t-\t%s\n' "$id" "$test"
+    elif [[ $result == survived* ]] && listed_pass_lost "$summary" "$out/$id.log"; then
+      echo "killed${result#survived}"
     else
-      cat "$out/results/$id" 2> /dev/null || printf 'no-run\t%s\t-\t%s\n' "$id" "$test"
+      echo "$result"
     fi
   done < <(awk -F'\t' '/^M[0-9]+\t/ { print $1 "\t" $6 }' "$table") > "$out/results.txt"
 

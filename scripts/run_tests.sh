@@ -52,7 +52,7 @@ uncovered() {
 # One line of run.args against its configuration's binary
 run_test() {
   local out=$1 dir=$2 name=$3 index=$4 seed=$5
-  local work=$out/$name line log status=0 TIMEFORMAT='%R %U %S'
+  local work=$out/$name line log shortfall status=0 TIMEFORMAT='%R %U %S'
   mkdir -p "$work"
   line=$(run_lines "$name" | sed -n "$((index + 1))p")
   log=$work/run$index.log
@@ -63,16 +63,10 @@ run_test() {
     return
   fi
 
-  # A mutant skips the runs that fail on the unchanged tree, and stops at its first kill
-  if [ -n "${MUTANT_RUNS:-}" ]; then
-    if listed dv/expected_fail.txt "$name $line"; then
-      echo "SKIP $name $line (listed in dv/expected_fail.txt)" | tee "$work/result$index"
-      return
-    fi
-    if [ -f "$out/killed" ]; then
-      echo "SKIP $name $line (an earlier run failed)" | tee "$work/result$index"
-      return
-    fi
+  # A mutant stops at its first kill
+  if [ -n "${MUTANT_RUNS:-}" ] && [ -f "$out/killed" ]; then
+    echo "SKIP $name $line (an earlier run failed)" | tee "$work/result$index"
+    return
   fi
 
   # The run's process ID is kept while it runs, so that a mutant's first failing run can stop
@@ -87,22 +81,52 @@ run_test() {
     }
   } 2> "$work/time$index" || status=$?
   rm -f "$work/pid$index"
+  shortfall=$(shortfall_of "$name $line")
   if [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -Eq '%Error|%Fatal|Assertion failed' "$log"; then
-    echo "PASS $name $line"
+    echo "PASS $name $line${shortfall:+ (listed in dv/expected_fail.txt)}"
   elif [ "$status" -eq 124 ]; then
     echo "FAIL $name $line (wall-clock timeout, see $log)"
   elif [ -n "${MUTANT_RUNS:-}" ] && [ "$status" -eq 143 ] && [ -f "$out/killed" ]; then
     echo "SKIP $name $line (stopped, an earlier run failed)"
+  elif [ -n "$shortfall" ] && shortfall_only "$log" "$status" "$shortfall"; then
+    echo "XFAIL $name $line (its listed shortfall only, see $log)"
   else
     if [ -n "${MUTANT_RUNS:-}" ]; then
       touch "$out/killed"
       cat "$work"/pid* 2> /dev/null | xargs -r kill 2> /dev/null
     fi
-    echo "FAIL $name $line (see $log)"
+    echo "FAIL $name $line${shortfall:+ (listed, but not with its shortfall alone)} (see $log)"
   fi | tee "$work/result$index"
 }
 
-# True when a run ("test plusargs") starts with a line of a list such as dv/expected_fail.txt
+# Shortfall pattern of a run in dv/expected_fail.txt, whose lines are "test plusargs<TAB>pattern"
+shortfall_of() {
+  local run pattern
+  [ -f dv/expected_fail.txt ] || return 0
+  while IFS=$'\t' read -r run pattern; do
+    case "$run" in '' | \#*) continue ;; esac
+    if [ "$run" = "$1" ]; then
+      echo "$pattern"
+      return
+    fi
+  done < dv/expected_fail.txt
+}
+
+# True when a failed run shows its listed shortfall and nothing else. It must end normally with
+# "TEST FAILED: N errors" and print exactly N error lines, every one matching the pattern. A watchdog,
+# an assertion, a crash or more errors than the testbench prints all break one of these.
+shortfall_only() {
+  local log=$1 status=$2 pattern=$3 errors printed matched
+  [ "$status" -eq 0 ] || return 1
+  ! grep -Eq '%Error|%Fatal|Assertion failed' "$log" || return 1
+  errors=$(sed -n 's/^TEST FAILED: \([0-9]\+\) errors$/\1/p' "$log")
+  [[ $errors =~ ^[1-9][0-9]*$ ]] || return 1
+  printed=$(grep -c '^ERROR \[' "$log")
+  matched=$(grep -Ec "^ERROR \[[^]]*\] ($pattern)" "$log")
+  [ "$printed" -eq "$errors" ] && [ "$matched" -eq "$errors" ]
+}
+
+# True when a run ("test plusargs") starts with a line of a list such as dv/long_runs.txt
 listed() {
   local entry
   [ -f "$1" ] || return 1
@@ -231,20 +255,21 @@ for name in "$@"; do
     cat "$out/$name/result$index" 2> /dev/null || echo "FAIL $name ${lines[$index]} (no result)"
   done
 done > "$out/summary.txt"
+
+# A line of the list without its pattern would never match, so it fails here instead
+if [ -f dv/expected_fail.txt ]; then
+  grep -Ev '^(#|$)' dv/expected_fail.txt | grep -Pv '^[^\t]+\t[^\t]+$' \
+    | sed 's/^/FAIL dv\/expected_fail.txt (no shortfall pattern): /' | tee -a "$out/summary.txt"
+fi
 passed=$(grep -c '^PASS' "$out/summary.txt")
 failed=$(grep -c '^FAIL' "$out/summary.txt")
-expected_fail=0
-if [ -f dv/expected_fail.txt ]; then
-  while read -r line; do
-    [ -z "$line" ] && continue
-    case "$line" in \#*) continue ;; esac
-    if grep -q "^FAIL $line" "$out/summary.txt"; then expected_fail=$((expected_fail + 1)); fi
-  done < dv/expected_fail.txt
-fi
-[ "$expected_fail" -gt 0 ] && echo "$expected_fail runs failed as listed in dv/expected_fail.txt"
-echo "$passed passed, $((failed - expected_fail)) failed"
+expected_fail=$(grep -c '^XFAIL' "$out/summary.txt")
+listed_passed=$(grep -c '^PASS .*(listed in dv/expected_fail.txt)$' "$out/summary.txt")
+[ "$expected_fail" -gt 0 ] && echo "$expected_fail runs failed with only the shortfall listed in dv/expected_fail.txt"
+[ "$listed_passed" -gt 0 ] && echo "$listed_passed runs listed in dv/expected_fail.txt passed"
+echo "$passed passed, $failed failed"
 status=0
-[ "$passed" -gt 0 ] && [ "$((failed - expected_fail))" -eq 0 ] || status=1
+[ "$passed" -gt 0 ] && [ "$failed" -eq 0 ] || status=1
 if [ -n "$mutants" ]; then
   scripts/mutants.sh report "$mutants" || status=1
 fi
