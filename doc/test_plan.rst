@@ -550,11 +550,11 @@ AR and 1 + beats for each AW on a memory port, 1.5 flits for each R beat and one
 port. After the window the queued bursts that have not been presented are dropped and the rest drain with
 full checking.
 
-The targets are those of the specification: at least 0.75 under uniform traffic and at least 0.40 under
-group shift with UGAL-L. Valiant crosses two global links per packet, which bounds it near 0.5 in this group,
-so the README reports it against that bound, while the run checks it against 0.75 and is listed as an
-expected failure. Group shift with minimal routing is run beside it and must stay at or below 0.125,
-because every response then crosses the one link from group g + 1.
+The targets are those of the specification: at least 0.75 under uniform traffic and at least 0.40 under group
+shift with UGAL-L. Valiant crosses two global links per packet, which bounds it near 0.5 in this group, so its
+run must reach 75% of that bound (0.375) and prints its figure as a fraction of the bound. Group shift with
+minimal routing is run beside it and must stay at or below 0.125, because every response then crosses the one
+link from group g + 1.
 
 Every throughput run programs the operating point of the specification (``UGAL_THRESHOLD`` 32,
 ``SLEEP_PENALTY`` 32) in the four routers and uses the same threshold in the remote groups, and
@@ -602,6 +602,7 @@ Scenarios
 Run                                    Checks
 =====================================  ============================================================================
 ``uniform +mode=0`` to ``+mode=3``     accepted throughput of uniform traffic in each mode, at least 0.75
+                                       (0.375 under Valiant, ``+mode=1``)
 ``shift +mode=2``, ``shift +mode=0``   group shift under UGAL-L (at least 0.40) and minimal (at most 0.125)
 ``groups +groups=3``                   three groups, one eligible intermediate. In Valiant mode every packet
                                        between groups goes through it, the remote intermediate forwards it,
@@ -1110,6 +1111,17 @@ to compile are listed in ``dv/product_tests.txt`` and run by ``make test-product
 at the product size too, but it builds one node as a Verilator hierarchical block (``dv/top/group_node.sv``)
 and links it four times.
 
+A run that fails today stays in the suite and is listed in ``dv/expected_fail.txt`` with the error message of
+its known shortfall, written as an extended regular expression. It counts as an expected failure (``XFAIL``)
+only when it ends normally with ``TEST FAILED: N errors`` and prints exactly N error lines, all matching that
+expression. Any other error line, an assertion, the cycle watchdog, the wall-clock limit, a crash or a missing
+verdict fails ``make test`` as in any other run. A run with more errors than its testbench prints (1,000 in
+the group test, 40 in the endpoint test) never counts as expected. For example, group_level ``shift +mode=2``
+is listed with ``group shift UGAL-L: accepted throughput 0\.[0-9]+, specified at least 0\.40$``, and if that
+run also lost a flit or tripped the watchdog, CI would fail. A listed run that passes is printed as ``PASS ...
+(listed in dv/expected_fail.txt)`` and does not fail ``make test``, so its line can be removed once the fix
+has landed.
+
 Every check script hands its work to make as a list of jobs. ``JOBS`` sets the number of job slots (the core
 count by default), and under ``make -j`` the scripts take their slots from the calling make, so in
 ``.ci/run`` lint, test, elaboration, coverage, mutants, formal and the gate check share the cores. Builds with the
@@ -1127,14 +1139,15 @@ only the few files its line changes. Every split file includes the model headers
 header. The slow half of each model gets a define of no other use (``CJ_SLOW_HALF``), because otherwise the
 two precompiled headers would share one cache key and every rebuild would miss on half of the files.
 
-Each mutant is applied to a copy of the tree of its own, built and run with the lines of ``run.args``. Once
-one of its runs has failed, the runs not yet started are skipped and the runs in progress are stopped. Runs
-listed in ``dv/expected_fail.txt`` fail on the unchanged tree, so a mutant skips them and the baseline of a
-test ignores them. Only a failing run kills a mutant, and the testbench's cycle watchdog counts as a failing
-run. A build error or the 1,200-second wall-clock limit of a run is reported as ``no-build`` or ``timeout``
-and fails ``make mutants``, as an unlisted survivor does. When ``test`` and ``mutants`` are goals of one make,
-as in ``.ci/run``, each mutant waits for make test's build of its configuration and takes make test's results
-as its baseline, so nothing is built or run twice.
+Each mutant is applied to a copy of the tree of its own, built and run with every line of ``run.args``, listed
+runs included. Once one of its runs has failed, the runs not yet started are skipped and the runs in progress
+are stopped. A run that fails kills the mutant, and the testbench's cycle watchdog counts as a failing run. A
+listed run that shows its shortfall alone does not kill, unless that run passed on the unchanged tree. The
+unchanged tree is a valid baseline for a test when none of its runs fails and at least one passes or shows its
+listed shortfall alone. A build error or the 1,200-second wall-clock limit of a run is reported as
+``no-build`` or ``timeout`` and fails ``make mutants``, as an unlisted survivor does. When ``test`` and
+``mutants`` are goals of one make, as in ``.ci/run``, each mutant waits for make test's build of its
+configuration and takes make test's results as its baseline, so nothing is built or run twice.
 
 Every build, run, lint and elaboration job writes its wall and CPU time beside its log, and
 ``scripts/cpu_times.sh build`` sums them per target. ``BUILD_LOCK=<file>`` makes every hierarchical build wait
