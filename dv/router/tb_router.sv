@@ -1036,6 +1036,111 @@ module tb;
       board.error("re-evaluation outcomes differ from what the penalty and threshold allow");
   endtask
 
+  // Bank each VC of the headrun input writes next, for the log
+  localparam int HeadrunPort = (NumPorts == 32) ? 8 : 2;
+  logic [NumVcs-1:0] headrun_banks;
+  assign headrun_banks = dut.g_input[HeadrunPort].u_input_port.u_receive.next_bank_q;
+
+  // Runs of six one-flit heads, one per cycle on one local input, each for an idle output. Every
+  // head must keep the zero-load hop. +mixed alternates VC 0 and VC 3 and shifts the bank phase of
+  // VC 3 between runs, +prog marks the heads for re-evaluation, and +rate streams one-flit packets
+  // of one VC to one output instead.
+  task automatic run_headrun();
+    int in_port;
+    int outs[$];
+    int vcs[$];
+    int hop;
+    int worst;
+    bit progressive;
+    bit mixed;
+    in_port = HeadrunPort;
+    progressive = $test$plusargs("prog");
+    mixed = $test$plusargs("mixed");
+    quiet_links();
+    board.exact = 0;
+    if ($test$plusargs("rate")) begin
+      run_head_rate(in_port);
+      return;
+    end
+    hop = progressive ? 9 : 8;
+    if (mixed) vcs = '{0, 3, 0, 3, 0, 3};
+    else vcs = '{0, 0, 0, 0, 0, 0};
+    if (progressive) outs = '{globals[0], globals[1], globals[0], globals[1], globals[0], globals[1]};
+    else outs = '{terminals[0], terminals[1], globals[0], globals[1], terminals[0], terminals[1]};
+    worst = 0;
+    wait_cycles(30);
+    for (int run = 0; run < 4; run++) begin
+      cj_packet packets[$];
+      string line;
+
+      // One extra packet on VC 3 turns its bank phase against VC 0
+      if (mixed && run % 2 == 1) begin
+        cj_packet shift;
+        shift = make_on_vc(in_port, terminals[0], 3, 1);
+        push(shift);
+        wait_done(shift);
+        wait_cycles(40);
+      end
+      line = $sformatf("headrun %0d, next banks VC 0 %0d VC 3 %0d, hops:", run, headrun_banks[0],
+                       headrun_banks[3]);
+
+      for (int k = 0; k < 6; k++) begin
+        cj_packet packet;
+        if (progressive) begin
+          do packet = make_probe(in_port, outs[k], board.far_group(outs[k]), 1);
+          while (packet.in_vc != vcs[k]);
+        end else begin
+          packet = make_on_vc(in_port, outs[k], vcs[k], 1);
+        end
+        packets.push_back(packet);
+        push(packet);
+        wait_cycles(1);
+      end
+      foreach (packets[k]) wait_done(packets[k]);
+
+      foreach (packets[k]) begin
+        cj_packet_record record;
+        int taken;
+        record = board.records[packets[k].id];
+        taken = int'(record.departure[0] - record.arrival[0]);
+        line = {line, $sformatf(" %0d", taken)};
+        if (k > 0 && board.records[packets[k-1].id].arrival[0] + 1 != record.arrival[0])
+          board.error($sformatf("headrun %0d: head %0d not received in the cycle after head %0d", run, k + 1, k));
+        if (taken > worst) worst = taken;
+        if (taken != hop)
+          board.error($sformatf("headrun %0d: head %0d on VC %0d took %0d cycles, expected %0d", run, k + 1,
+                                packets[k].in_vc, taken, hop));
+      end
+      $display("%s", line);
+      wait_cycles(40);
+    end
+    drain();
+    $display("headrun: worst hop %0d cycles, expected %0d for every head", worst, hop);
+  endtask
+
+  // One-flit packets of one VC from one input to one output, sent as fast as the link allows
+  task automatic run_head_rate(int in_port);
+    int out_port;
+    int window;
+    int flits;
+    real rate;
+    out_port = terminals[0];
+    window = 1000;
+    for (int n = 0; n < 1400; n++) push(make_on_vc(in_port, out_port, 0, 1));
+    wait_cycles(100);
+    flits = 0;
+    for (int cycle_index = 0; cycle_index < window; cycle_index++) begin
+      @(negedge clk);
+      if (tx_flit[out_port].valid) flits++;
+      if (pending_flits(in_port) == 0) board.error("headrun: the stream ran out of packets in the window");
+    end
+    rate = real'(flits) / real'(window);
+    $display("headrun: one-flit stream on VC 0 from port %0d to port %0d, %0.3f flits per cycle", in_port,
+             out_port, rate);
+    if (rate < 0.95) board.error($sformatf("headrun: one-flit stream at %0.3f flits per cycle, below 0.95", rate));
+    drain();
+  endtask
+
   // Random traffic, then every link asleep, then no gate, SRAM or register-file enable may rise
   task automatic run_quiet();
     int window;
@@ -1419,6 +1524,7 @@ module tb;
       "gap": run_gap();
       "filler": run_filler();
       "power": run_power();
+      "headrun": run_headrun();
 
       "quiet": run_quiet();
       "stall": run_stall();
