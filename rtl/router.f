@@ -9,6 +9,7 @@ rtl/router/cj_progressive.sv
 rtl/router/cj_slot_pool.sv
 rtl/router/cj_input_list.sv
 rtl/router/cj_input_receive.sv
+rtl/router/cj_input_cand.sv
 rtl/router/cj_input_port.sv
 rtl/router/cj_column_buffer.sv
 rtl/router/cj_xbar_output.sv

@@ -1041,7 +1041,7 @@ module tb;
   logic [NumVcs-1:0] headrun_banks;
   assign headrun_banks = dut.g_input[HeadrunPort].u_input_port.u_receive.next_bank_q;
 
-  // Runs of six one-flit heads, one per cycle on one local input, each for an idle output. Every
+  // Runs of eight one-flit heads, one per cycle on one local input, each for an idle output. Every
   // head must keep the zero-load hop. +mixed alternates VC 0 and VC 3 and shifts the bank phase of
   // VC 3 between runs, +prog marks the heads for re-evaluation, and +rate streams one-flit packets
   // of one VC to one output instead.
@@ -1063,10 +1063,11 @@ module tb;
       return;
     end
     hop = progressive ? 9 : 8;
-    if (mixed) vcs = '{0, 3, 0, 3, 0, 3};
-    else vcs = '{0, 0, 0, 0, 0, 0};
-    if (progressive) outs = '{globals[0], globals[1], globals[0], globals[1], globals[0], globals[1]};
-    else outs = '{terminals[0], terminals[1], globals[0], globals[1], terminals[0], terminals[1]};
+    for (int k = 0; k < 8; k++) begin
+      vcs.push_back((mixed && k % 2 == 1) ? 3 : 0);
+      if (progressive) outs.push_back(globals[k%2]);
+      else outs.push_back((k % 4 < 2) ? terminals[k%2] : globals[k%2]);
+    end
     worst = 0;
     wait_cycles(30);
     for (int run = 0; run < 4; run++) begin
@@ -1084,7 +1085,7 @@ module tb;
       line = $sformatf("headrun %0d, next banks VC 0 %0d VC 3 %0d, hops:", run, headrun_banks[0],
                        headrun_banks[3]);
 
-      for (int k = 0; k < 6; k++) begin
+      foreach (outs[k]) begin
         cj_packet packet;
         if (progressive) begin
           do packet = make_probe(in_port, outs[k], board.far_group(outs[k]), 1);
@@ -1103,7 +1104,7 @@ module tb;
         int taken;
         record = board.records[packets[k].id];
         taken = int'(record.departure[0] - record.arrival[0]);
-        line = {line, $sformatf(" %0d", taken)};
+        line = {line, $sformatf(" %0d (port %0d)", taken, record.expected_port)};
         if (k > 0 && board.records[packets[k-1].id].arrival[0] + 1 != record.arrival[0])
           board.error($sformatf("headrun %0d: head %0d not received in the cycle after head %0d", run, k + 1, k));
         if (taken > worst) worst = taken;

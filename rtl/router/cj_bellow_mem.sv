@@ -24,6 +24,8 @@ module cj_bellow_mem #(
     input  logic                 next_wr_bank_i,
     output logic                 avoid_valid_o,
     output logic                 avoid_bank_o,
+    output logic                 next_valid_o,
+    output logic                 next_bank_o,
     output logic                 conflict_o,
     output logic                 busy_o
 );
@@ -80,6 +82,8 @@ module cj_bellow_mem #(
   assign avoid_valid_o = bellow_next_valid && next_wr_valid_i
       && (next_wr_bank_i == bellow_next_bank);
   assign avoid_bank_o = bellow_next_bank;
+  assign next_valid_o = bellow_next_valid;
+  assign next_bank_o = bellow_next_bank;
   assign conflict_o = write_blocked;
   assign busy_o = bellow_valid_q;
 

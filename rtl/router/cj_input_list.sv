@@ -12,7 +12,7 @@ module cj_input_list #(
     parameter int unsigned Visible = 3,
     localparam int unsigned SlotWidth = $clog2(Depth),
     localparam int unsigned VcIndexWidth = (NumVcs > 1) ? $clog2(NumVcs) : 1,
-    localparam int unsigned Window = 4,
+    localparam int unsigned Window = 5,
     localparam type entry_t = struct packed {
       logic                 synthetic;
       logic [SlotWidth-1:0] slot;

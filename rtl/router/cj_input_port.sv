@@ -1,36 +1,41 @@
 // Router input port: the shared two-bank flit buffer and the per-VC queues that feed
 // the allocators, behind the receive stage (cj_input_receive). A flit is written in
 // the cycle after the receive pins into a slot of the bank its VC alternates to. Each VC
-// offers its next head that has not left, which for the VC of the packet in progress is
-// the entry behind that packet's remaining flits, so packets of one VC follow each other
-// without a gap. A granted flit is read in the next cycle and leaves on the crossbar row
-// one cycle later, with a head rewritten for the next router, and its credit goes upstream.
+// shows its first heads to the allocators (cj_input_cand), so heads of one VC are offered
+// one per cycle and packets of one VC follow each other without a gap. A granted flit is
+// read in the next cycle and leaves on the crossbar row one cycle later, with a head
+// rewritten for the next router, and its credit goes upstream.
 module cj_input_port #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     parameter int unsigned PortIndex = 0
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  cj_pkg::router_cfg_t                          cfg_i,
-    input  logic                                         link_up_i,
-    input  logic                [cj_pkg::StampWidth-1:0] time_i,
-    input  cj_pkg::flit_t                                rx_flit_i,
-    output cj_pkg::credit_t                              rx_credit_o,
-    input  logic                [     Cfg.num_ports-1:0] port_down_i,
-    output cj_pkg::vc_cand_t    [       Cfg.num_vcs-1:0] cand_o,
-    output cj_pkg::send_t                                send_o,
-    output logic                                         avoid_valid_o,
-    output logic                                         avoid_bank_o,
-    input  cj_pkg::in_grant_t                            va_grant_i,
-    input  cj_pkg::in_grant_t                            sa_grant_i,
-    output cj_pkg::flit_t                                xbar_flit_o,
-    output logic                [     Cfg.num_ports-1:0] rx_head_ports_o,
-    output logic                                         drop_o,
-    output logic                                         conflict_o,
-    output logic                                         empty_o,
-    input  cj_pkg::ugal_table_t                          reeval_i,
-    output logic                                         progressive_o,
-    output logic                                         active_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  cj_pkg::router_cfg_t                               cfg_i,
+    input  logic                                              link_up_i,
+    input  logic                [cj_pkg::StampWidth-1:0]      time_i,
+    input  cj_pkg::flit_t                                     rx_flit_i,
+    output cj_pkg::credit_t                                   rx_credit_o,
+    input  logic                [     Cfg.num_ports-1:0]      port_down_i,
+    output cj_pkg::vc_cand_t    [       Cfg.num_vcs-1:0]      cand_o,
+    output cj_pkg::vc_cand_t    [       Cfg.num_vcs-1:0]      next_o,
+    output cj_pkg::vc_cand_t    [       Cfg.num_vcs-1:0][1:0] va_cand_o,
+    output logic                [     Cfg.num_ports-1:0]      head_ports_o,
+    output cj_pkg::send_t                                     send_o,
+    output logic                                              avoid_valid_o,
+    output logic                                              avoid_bank_o,
+    input  cj_pkg::in_grant_t                                 va_offer_i,
+    input  cj_pkg::in_grant_t                                 va_refuse_i,
+    input  cj_pkg::in_grant_t                                 va_grant_i,
+    input  cj_pkg::in_grant_t                                 sa_grant_i,
+    output cj_pkg::flit_t                                     xbar_flit_o,
+    output logic                [     Cfg.num_ports-1:0]      rx_head_ports_o,
+    output logic                                              drop_o,
+    output logic                                              conflict_o,
+    output logic                                              empty_o,
+    input  cj_pkg::ugal_table_t                               reeval_i,
+    output logic                                              progressive_o,
+    output logic                                              active_o
 );
 
   import cj_pkg::*;
@@ -95,46 +100,50 @@ module cj_input_port #(
   logic         [    NumVcs-1:0] synthetic_done;
   logic                          link_changed;
   logic         [           1:0] bank_ready_next;
+  logic                          bellow_next_valid;
+  logic                          bellow_next_bank;
 
   cj_input_receive #(
       .Cfg      (Cfg),
       .PortIndex(PortIndex),
       .info_t   (info_t)
   ) u_receive (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
-      .link_up_i        (link_up_i),
-      .time_i           (time_i),
-      .rx_flit_i        (rx_flit_i),
-      .port_down_i      (port_down_i),
-      .bank_ready_next_i(bank_ready_next),
-      .reeval_i         (reeval_i),
-      .accept_o         (accept),
-      .arrival_bank_o   (arrival_bank),
-      .valid_o          (rx_valid),
-      .vc_o             (rx_vc),
-      .bank_o           (rx_bank),
-      .keep_o           (keep),
-      .drop_flit_o      (drop_flit),
-      .head_valid_o     (head_valid),
-      .info_o           (rx_info),
-      .data_o           (write_data),
-      .lookahead_o      (rx_lookahead),
-      .dst_o            (rx_dst),
-      .route_o          (rx_route),
-      .reeval_o         (reeval),
-      .diverted_o       (diverted),
-      .divert_group_o   (divert_group),
-      .port_o           (rx_port),
-      .minimal_ports_o  (minimal_ports),
-      .divert_ports_o   (divert_ports),
-      .drop_o           (drop_o),
-      .progressive_o    (progressive_o),
-      .poison_pending_o (poison_pending),
-      .synthetic_info_o (synthetic_info),
-      .synthetic_done_i (synthetic_done),
-      .link_changed_o   (link_changed)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .link_up_i          (link_up_i),
+      .time_i             (time_i),
+      .rx_flit_i          (rx_flit_i),
+      .port_down_i        (port_down_i),
+      .bank_ready_next_i  (bank_ready_next),
+      .bellow_next_valid_i(bellow_next_valid),
+      .bellow_next_bank_i (bellow_next_bank),
+      .reeval_i           (reeval_i),
+      .accept_o           (accept),
+      .arrival_bank_o     (arrival_bank),
+      .valid_o            (rx_valid),
+      .vc_o               (rx_vc),
+      .bank_o             (rx_bank),
+      .keep_o             (keep),
+      .drop_flit_o        (drop_flit),
+      .head_valid_o       (head_valid),
+      .info_o             (rx_info),
+      .data_o             (write_data),
+      .lookahead_o        (rx_lookahead),
+      .dst_o              (rx_dst),
+      .route_o            (rx_route),
+      .reeval_o           (reeval),
+      .diverted_o         (diverted),
+      .divert_group_o     (divert_group),
+      .port_o             (rx_port),
+      .minimal_ports_o    (minimal_ports),
+      .divert_ports_o     (divert_ports),
+      .drop_o             (drop_o),
+      .progressive_o      (progressive_o),
+      .poison_pending_o   (poison_pending),
+      .synthetic_info_o   (synthetic_info),
+      .synthetic_done_i   (synthetic_done),
+      .link_changed_o     (link_changed)
   );
 
   // Slot pools, one per bank
@@ -238,60 +247,34 @@ module cj_input_port #(
   assign send_o.flit_tail  = front[send_vc_q].info.tail;
   assign send_o.flit_bank  = front[send_vc_q].slot[0];
 
-  // Next head of every VC. On the VC in progress it sits behind the flits still to leave.
-  logic                   hold_valid_q;
-  logic   [SlotWidth-1:0] hold_slot_q;
-  logic   [   NumVcs-1:0] cand_present;
-  entry_t [   NumVcs-1:0] cand_entry;
-  logic   [   NumVcs-1:0] waiting;
+  // Heads shown to the allocators
+  logic hold_valid_q;
+  logic [SlotWidth-1:0] hold_slot_q;
 
-  for (genvar v = 0; v < NumVcs; v++) begin : g_cand_entry
-    logic [1:0] position;
-    assign position = (send_active_q && send_vc_q == VcWidth'(v)) ? send_left_q : 2'd0;
-    assign cand_present[v] = entry_valid[v][position];
-    assign cand_entry[v] = entry[v][position];
-  end
+  cj_input_cand #(
+      .NumVcs   (NumVcs),
+      .NumPorts (NumPorts),
+      .Visible  (MaxPacketFlits),
+      .SlotWidth(SlotWidth),
+      .entry_t  (entry_t)
+  ) u_cand (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entry_valid_i(entry_valid),
+      .entry_i      (entry),
+      .hold_valid_i (hold_valid_q),
+      .hold_slot_i  (hold_slot_q),
+      .va_offer_i   (va_offer_i),
+      .va_refuse_i  (va_refuse_i),
+      .va_grant_i   (va_grant_i),
+      .head_grant_i (sa_grant_i.valid && granted_head),
+      .head_vc_i    (sa_grant_i.vc),
+      .cand_o       (cand_o),
+      .next_o       (next_o),
+      .va_cand_o    (va_cand_o),
+      .head_ports_o (head_ports_o)
+  );
 
-  // A head whose route computation starts late sits out the first allocation
-  for (genvar v = 0; v < NumVcs; v++) begin : g_waiting
-    assign waiting[v] = hold_valid_q && !cand_entry[v].synthetic
-        && cand_entry[v].slot == hold_slot_q;
-  end
-
-  // Candidates
-  logic [NumVcs-1:0] allocated_q;
-
-  for (genvar v = 0; v < NumVcs; v++) begin : g_cand
-    assign cand_o[v].valid     = cand_present[v] && !waiting[v];
-    assign cand_o[v].allocated = allocated_q[v];
-    assign cand_o[v].length    = cand_entry[v].info.length;
-    assign cand_o[v].port      = cand_entry[v].info.port;
-    assign cand_o[v].out_vc    = VcWidth'(v) + VcWidth'(cand_entry[v].info.up);
-    assign cand_o[v].rank      = cand_entry[v].info.rank;
-    assign cand_o[v].bank      = cand_entry[v].slot[0];
-  end
-
-  logic [NumVcs-1:0] allocated_next;
-
-  always_comb begin
-    for (int v = 0; v < NumVcs; v++) begin
-      logic va_here;
-      logic head_leaves;
-      va_here = va_grant_i.valid && (va_grant_i.vc == VcWidth'(v));
-      head_leaves = sa_grant_i.valid && (sa_grant_i.vc == VcWidth'(v)) && granted_head;
-      allocated_next[v] = (allocated_q[v] || va_here) && !head_leaves;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      allocated_q <= '0;
-    end else begin
-      allocated_q <= allocated_next;
-    end
-  end
-
-  // Buffer read
   // Head counts per VC by stamp epoch
   logic [NumVcs-1:0] stale_front;
 
@@ -354,6 +337,8 @@ module cj_input_port #(
       .next_wr_bank_i (arrival_bank),
       .avoid_valid_o  (avoid_valid_o),
       .avoid_bank_o   (avoid_bank_o),
+      .next_valid_o   (bellow_next_valid),
+      .next_bank_o    (bellow_next_bank),
       .conflict_o     (conflict_o),
       .busy_o         (bellow_busy)
   );
@@ -615,11 +600,6 @@ module cj_input_port #(
 
   a_sa_grant_front :
   assert property (sa_grant_i.valid |-> front_valid[sa_grant_i.vc]);
-  a_sa_grant_head_allocated :
-  assert property (sa_grant_i.valid && front[sa_grant_i.vc].info.head
-      |-> allocated_q[sa_grant_i.vc] || (va_grant_i.valid && va_grant_i.vc == sa_grant_i.vc));
-  a_va_grant_cand :
-  assert property (va_grant_i.valid |-> cand_o[va_grant_i.vc].valid && !allocated_q[va_grant_i.vc]);
   a_head_outside_send :
   assert property (sa_grant_i.valid |-> granted.info.head == !send_active_q);
   a_body_of_send :
@@ -631,10 +611,6 @@ module cj_input_port #(
   a_send_left_range :
   assert property (send_active_q |-> send_left_q != '0 && 32'(send_left_q) < MaxPacketFlits);
 
-  for (genvar v = 0; v < NumVcs; v++) begin : g_cand_assert
-    a_cand_head :
-    assert property (cand_present[v] |-> cand_entry[v].info.head);
-  end
   a_avoid_obeyed :
   assert property (avoid_valid_o && sa_grant_i.valid && !front[sa_grant_i.vc].synthetic
       |-> front[sa_grant_i.vc].slot[0] != avoid_bank_o);

@@ -21,6 +21,8 @@ module cj_input_receive #(
     input  cj_pkg::flit_t                                 rx_flit_i,
     input  logic                 [     Cfg.num_ports-1:0] port_down_i,
     input  logic                 [                   1:0] bank_ready_next_i,
+    input  logic                                          bellow_next_valid_i,
+    input  logic                                          bellow_next_bank_i,
     /* verilator lint_off UNUSEDSIGNAL */  // terminal and loopback ports never re-evaluate
     input  cj_pkg::ugal_table_t                           reeval_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -84,7 +86,16 @@ module cj_input_receive #(
 
   assign accept = link_up_i && rx_flit_i.valid;
   assign preferred_bank = next_bank_q[rx_flit_i.vc];
-  assign arrival_bank = bank_ready_next_i[preferred_bank] ? preferred_bank : !preferred_bank;
+  // While the bellow will hold a write, the arrival goes to the other bank if it can. Two
+  // interleaved VCs would otherwise write the same bank twice in a row every fourth cycle, and
+  // the avoid flag that follows costs a head of the run a cycle.
+  always_comb begin
+    if (bellow_next_valid_i) begin
+      arrival_bank = bank_ready_next_i[!bellow_next_bank_i] ? !bellow_next_bank_i : bellow_next_bank_i;
+    end else begin
+      arrival_bank = bank_ready_next_i[preferred_bank] ? preferred_bank : !preferred_bank;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -45,52 +45,58 @@ module cj_router #(
   localparam int unsigned EjectPool = (Cfg.eject_depth - Cfg.num_vcs * MaxPacketFlits) / 2;
   localparam logic [CountWidth-1:0] TerminalCap = CountWidth'(EjectPool);
 
-  logic        [StampWidth-1:0]               time_q;
-  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0] cand;
-  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0] sa_cand;
-  send_t       [  NumPorts-1:0]               send;
-  logic        [  NumPorts-1:0]               avoid_valid;
-  logic        [  NumPorts-1:0]               avoid_bank;
-  in_grant_t   [  NumPorts-1:0]               va_offer;
-  in_grant_t   [  NumPorts-1:0]               va_grant;
-  in_grant_t   [  NumPorts-1:0]               sa_grant;
-  logic        [  NumPorts-1:0][  NumVcs-1:0] ready;
-  logic        [  NumPorts-1:0][  NumVcs-1:0] draw;
-  logic        [  NumPorts-1:0][         1:0] draw_length;
-  logic        [  NumPorts-1:0]               draw_valid;
-  logic        [  NumPorts-1:0]               request_port;
-  logic        [  NumPorts-1:0]               credit_idle;
-  xbar_grant_t [   NumRows-1:0][NumPorts-1:0] xbar_grant;
-  logic        [   NumRows-1:0][NumPorts-1:0] col_free;
-  flit_t       [  NumPorts-1:0]               row_flit;
-  flit_t       [  NumPorts-1:0]               column_flit;
-  logic        [  NumPorts-1:0]               column_ready;
-  logic        [  NumPorts-1:0]               pending;
-  logic        [  NumPorts-1:0]               input_empty;
-  logic        [  NumPorts-1:0][NumPorts-1:0] rx_head_ports;
-  logic        [  NumPorts-1:0]               head_waiting;
-  logic        [  NumPorts-1:0]               busy;
-  logic        [  NumPorts-1:0]               tx_valid;
-  link_state_e [  NumPorts-1:0]               link_state;
-  logic        [  NumPorts-1:0]               port_down;
-  logic        [  NumPorts-1:0]               committed;
-  logic        [  NumPorts-1:0]               flit_in_q;
-  logic        [  NumPorts-1:0]               link_ready_q;
-  logic                                       drained_q;
-  flit_t       [  NumPorts-1:0]               port_flit;
-  logic        [  NumPorts-1:0]               port_ready;
-  logic        [  NumPorts-1:0]               input_clk;
-  logic        [  NumPorts-1:0]               alloc_clk;
-  logic        [  NumPorts-1:0]               column_clk;
-  logic        [  NumPorts-1:0]               output_clk;
-  logic                                       status_clk;
-  logic        [  NumPorts-1:0]               input_active;
-  logic        [  NumPorts-1:0]               va_active;
-  logic        [  NumPorts-1:0]               sa_active;
-  logic        [  NumPorts-1:0]               column_active;
-  logic        [  NumPorts-1:0]               guard_active;
-  logic        [  NumPorts-1:0]               credit_active;
-  logic        [  NumPorts-1:0]               port_active;
+  logic        [StampWidth-1:0]                    time_q;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0]      cand;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0]      sa_cand;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0]      next;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0]      sa_next;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0][1:0] va_cand;
+  logic        [  NumPorts-1:0][NumPorts-1:0]      head_ports;
+  logic        [  NumPorts-1:0]                    buffered_head;
+  in_grant_t   [  NumPorts-1:0]                    va_refuse;
+  send_t       [  NumPorts-1:0]                    send;
+  logic        [  NumPorts-1:0]                    avoid_valid;
+  logic        [  NumPorts-1:0]                    avoid_bank;
+  in_grant_t   [  NumPorts-1:0]                    va_offer;
+  in_grant_t   [  NumPorts-1:0]                    va_grant;
+  in_grant_t   [  NumPorts-1:0]                    sa_grant;
+  logic        [  NumPorts-1:0][  NumVcs-1:0]      ready;
+  logic        [  NumPorts-1:0][  NumVcs-1:0]      draw;
+  logic        [  NumPorts-1:0][         1:0]      draw_length;
+  logic        [  NumPorts-1:0]                    draw_valid;
+  logic        [  NumPorts-1:0]                    request_port;
+  logic        [  NumPorts-1:0]                    credit_idle;
+  xbar_grant_t [   NumRows-1:0][NumPorts-1:0]      xbar_grant;
+  logic        [   NumRows-1:0][NumPorts-1:0]      col_free;
+  flit_t       [  NumPorts-1:0]                    row_flit;
+  flit_t       [  NumPorts-1:0]                    column_flit;
+  logic        [  NumPorts-1:0]                    column_ready;
+  logic        [  NumPorts-1:0]                    pending;
+  logic        [  NumPorts-1:0]                    input_empty;
+  logic        [  NumPorts-1:0][NumPorts-1:0]      rx_head_ports;
+  logic        [  NumPorts-1:0]                    head_waiting;
+  logic        [  NumPorts-1:0]                    busy;
+  logic        [  NumPorts-1:0]                    tx_valid;
+  link_state_e [  NumPorts-1:0]                    link_state;
+  logic        [  NumPorts-1:0]                    port_down;
+  logic        [  NumPorts-1:0]                    committed;
+  logic        [  NumPorts-1:0]                    flit_in_q;
+  logic        [  NumPorts-1:0]                    link_ready_q;
+  logic                                            drained_q;
+  flit_t       [  NumPorts-1:0]                    port_flit;
+  logic        [  NumPorts-1:0]                    port_ready;
+  logic        [  NumPorts-1:0]                    input_clk;
+  logic        [  NumPorts-1:0]                    alloc_clk;
+  logic        [  NumPorts-1:0]                    column_clk;
+  logic        [  NumPorts-1:0]                    output_clk;
+  logic                                            status_clk;
+  logic        [  NumPorts-1:0]                    input_active;
+  logic        [  NumPorts-1:0]                    va_active;
+  logic        [  NumPorts-1:0]                    sa_active;
+  logic        [  NumPorts-1:0]                    column_active;
+  logic        [  NumPorts-1:0]                    guard_active;
+  logic        [  NumPorts-1:0]                    credit_active;
+  logic        [  NumPorts-1:0]                    port_active;
 
   // Time base for head stamps
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,9 +143,14 @@ module cj_router #(
         .rx_flit_i      (rx_flit_i[p]),
         .rx_credit_o    (rx_credit_o[p]),
         .cand_o         (cand[p]),
+        .next_o         (next[p]),
+        .va_cand_o      (va_cand[p]),
+        .head_ports_o   (head_ports[p]),
         .send_o         (send[p]),
         .avoid_valid_o  (avoid_valid[p]),
         .avoid_bank_o   (avoid_bank[p]),
+        .va_offer_i     (va_offer[p]),
+        .va_refuse_i    (va_refuse[p]),
         .va_grant_i     (va_grant[p]),
         .sa_grant_i     (sa_grant[p]),
         .xbar_flit_o    (row_flit[p]),
@@ -159,10 +170,11 @@ module cj_router #(
   ) u_vc_alloc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cand_i        (cand),
+      .cand_i        (va_cand),
       .ready_i       (ready),
       .va_offer_o    (va_offer),
       .va_grant_o    (va_grant),
+      .va_refuse_o   (va_refuse),
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),
@@ -171,14 +183,20 @@ module cj_router #(
       .slice_active_o(va_active)
   );
 
-  // The VC grant reaches the input port's allocated flag a cycle late. The switch
+  // The VC grant reaches the input port's allocated flags a cycle late. The switch
   // allocator sees the head as allocated from the grant on, so its next pick of that
-  // head is a normal request.
+  // head is a normal request. Heads draw in queue order, so the grant belongs to the
+  // switch candidate unless that one has drawn already, and then to the head behind it.
   always_comb begin
     sa_cand = cand;
+    sa_next = next;
     for (int i = 0; i < NumPorts; i++) begin
       if (va_grant[i].valid) begin
-        sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+        if (!cand[i][va_grant[i].vc].allocated) begin
+          sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+        end else begin
+          sa_next[i][va_grant[i].vc].allocated = 1'b1;
+        end
       end
     end
   end
@@ -189,6 +207,7 @@ module cj_router #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cand_i        (sa_cand),
+      .next_i        (sa_next),
       .send_i        (send),
       .avoid_valid_i (avoid_valid),
       .avoid_bank_i  (avoid_bank),
@@ -217,11 +236,13 @@ module cj_router #(
       .active_o    (column_active)
   );
 
-  // A head in any receive register naming an output keeps that output awake
+  // A head in any receive register or input window naming an output keeps that output awake
   always_comb begin
-    head_waiting = '0;
+    head_waiting  = '0;
+    buffered_head = '0;
     for (int i = 0; i < NumPorts; i++) begin
-      head_waiting = head_waiting | rx_head_ports[i];
+      head_waiting  = head_waiting | rx_head_ports[i];
+      buffered_head = buffered_head | head_ports[i];
     end
   end
 
@@ -284,7 +305,8 @@ module cj_router #(
         .active_o     (credit_active[p])
     );
 
-    assign busy[p] = committed[p] || pending[p] || request_port[p] || head_waiting[p];
+    assign busy[p] = committed[p] || pending[p] || request_port[p] || head_waiting[p]
+        || buffered_head[p];
 
     cj_output_port #(
         .Cfg(Cfg)

@@ -2,7 +2,8 @@
 // Every cycle it chooses the head that may cross the switch in the next cycle: an urgent
 // allocated head first, then an allocated head by rank and round robin, else the head
 // that VC allocation is deciding on, as a speculative pick. We keep picking while the
-// input still sends a packet, so the next head can follow its tail without a gap.
+// input still sends a packet, so the next head can follow its tail without a gap, and a
+// second copy of the pick, used when the current pick is granted, sees the head behind it.
 module cj_sa_input_pick #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
@@ -11,6 +12,7 @@ module cj_sa_input_pick #(
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  cj_pkg::vc_cand_t  [           NumVcs-1:0] cand_i,
+    input  cj_pkg::vc_cand_t  [           NumVcs-1:0] next_i,
     input  logic                                      avoid_valid_i,
     input  logic                                      avoid_bank_i,
     input  logic              [         NumPorts-1:0] path_open_i,
@@ -34,8 +36,8 @@ module cj_sa_input_pick #(
   // packet behind a stream of older ones.
   localparam int unsigned WaitWidth = 4;
 
-  // Copy 0 may pick any VC. Copy 1 leaves out the VC of the current pick, for the case
-  // that its head is granted now and the candidate moves on to the next head.
+  // Copy 0 sees every VC's candidate. Copy 1 is for the case that the current pick is granted
+  // now, so for that VC it sees the head behind the granted one.
   localparam int unsigned NumCopies = 2;
 
   logic                                  pick_valid_q;
@@ -47,43 +49,17 @@ module cj_sa_input_pick #(
   logic                                  pick_bank_q;
 
   logic [     NumVcs-1:0]                urgent;
-  logic [     NumVcs-1:0]                ready;
-  logic [     NumVcs-1:0]                nonspec_req;
-  logic [     NumVcs-1:0]                urgent_req;
-  logic [     NumVcs-1:0]                spec_req;
   logic [     NumVcs-1:0]                current;
-  logic [     NumVcs-1:0][RankWidth-1:0] rank;
   logic [     NumVcs-1:0][WaitWidth-1:0] wait_q;
 
   assign current = pick_valid_q ? NumVcs'(1) << pick_vc_q : '0;
 
-  // Per-VC requests
-  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-    /* verilator lint_off UNUSEDSIGNAL */  // the length is taken from the picked VC only
-    vc_cand_t                cand;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic     [NumPorts-1:0] port_decoded;
-    logic                    target_ok;
-    logic                    waiting;
+  // Wait counters of the candidates
+  for (genvar v = 0; v < NumVcs; v++) begin : g_wait
+    logic waiting;
 
-    assign cand = cand_i[v];
-    assign target_ok = 32'(cand.port) < NumPorts && 32'(cand.out_vc) < NumVcs;
-
-    for (genvar o = 0; o < NumPorts; o++) begin : g_port
-      assign port_decoded[o] = cand.port == PortWidth'(o);
-    end
-
-    // The path and bank are hints here, the output pick checks both again
-    assign ready[v] = cand.valid && target_ok && (port_decoded & path_open_i) != '0
-        && !(avoid_valid_i && avoid_bank_i == cand.bank);
-    assign nonspec_req[v] = ready[v] && cand.allocated;
     assign urgent[v] = &wait_q[v];
-    assign urgent_req[v] = nonspec_req[v] && urgent[v];
-    assign spec_req[v] = ready[v] && !cand.allocated && offer_i.valid && offer_i.vc == VcWidth'(v);
-    assign rank[v] = cand.rank;
-
-    // Wait counter
-    assign waiting = cand.valid && cand.allocated && !(head_grant_i && current[v]);
+    assign waiting   = cand_i[v].valid && cand_i[v].allocated && !(head_grant_i && current[v]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -100,48 +76,73 @@ module cj_sa_input_pick #(
   logic [NumVcs-1:0]             urgent_first_q;
   logic [NumVcs-1:0]             normal_first_q;
   logic [NumVcs-1:0][NumVcs-1:0] urgent_ahead;
-  logic [NumVcs-1:0][NumVcs-1:0] normal_ahead;
+  logic [NumVcs-1:0][NumVcs-1:0] normal_turn;
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_order
     for (genvar w = 0; w < NumVcs; w++) begin : g_other
       if (w == v) begin : g_self
         assign urgent_ahead[v][w] = 1'b0;
-        assign normal_ahead[v][w] = 1'b0;
+        assign normal_turn[v][w]  = 1'b0;
       end else begin : g_pair
-        logic urgent_turn;
-        logic normal_turn;
-
-        assign urgent_turn = (urgent_first_q[w] && !urgent_first_q[v])
+        assign urgent_ahead[v][w] = (urgent_first_q[w] && !urgent_first_q[v])
             || (urgent_first_q[w] == urgent_first_q[v] && w < v);
-        assign normal_turn = (normal_first_q[w] && !normal_first_q[v])
+        assign normal_turn[v][w] = (normal_first_q[w] && !normal_first_q[v])
             || (normal_first_q[w] == normal_first_q[v] && w < v);
-        assign urgent_ahead[v][w] = urgent_turn;
-        assign normal_ahead[v][w] = rank[w] > rank[v] || (rank[w] == rank[v] && normal_turn);
       end
     end
   end
 
   // Both copies of the pick
-  logic [NumCopies-1:0][NumVcs-1:0] copy_pick;
-  logic [NumCopies-1:0]             copy_spec;
-  logic [NumCopies-1:0]             copy_urgent;
+  logic     [NumCopies-1:0][NumVcs-1:0] copy_pick;
+  logic     [NumCopies-1:0]             copy_spec;
+  logic     [NumCopies-1:0]             copy_urgent;
+  vc_cand_t [NumCopies-1:0]             copy_cand;
+  logic     [NumCopies-1:0][NumVcs-1:0] copy_ready;
 
   for (genvar c = 0; c < NumCopies; c++) begin : g_copy
-    logic [NumVcs-1:0] allowed;
-    logic [NumVcs-1:0] urgent_in;
-    logic [NumVcs-1:0] normal_in;
-    logic [NumVcs-1:0] spec_in;
-    logic [NumVcs-1:0] urgent_grant;
-    logic [NumVcs-1:0] normal_grant;
+    vc_cand_t [NumVcs-1:0]                cand;
+    logic     [NumVcs-1:0]                ready;
+    logic     [NumVcs-1:0]                urgent_in;
+    logic     [NumVcs-1:0]                normal_in;
+    logic     [NumVcs-1:0]                spec_in;
+    logic     [NumVcs-1:0][RankWidth-1:0] rank;
+    logic     [NumVcs-1:0]                urgent_grant;
+    logic     [NumVcs-1:0]                normal_grant;
 
-    assign allowed   = (c == 0) ? '1 : ~current;
-    assign urgent_in = urgent_req & allowed;
-    assign normal_in = nonspec_req & allowed;
-    assign spec_in   = spec_req & allowed;
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      logic [NumPorts-1:0] port_decoded;
+      logic                target_ok;
+      logic                fresh;
+
+      // The head behind a granted one has not waited, so it is never urgent
+      assign fresh = (c == 1) && current[v];
+      assign cand[v] = fresh ? next_i[v] : cand_i[v];
+      assign rank[v] = cand[v].rank;
+      assign target_ok = 32'(cand[v].port) < NumPorts && 32'(cand[v].out_vc) < NumVcs;
+
+      for (genvar o = 0; o < NumPorts; o++) begin : g_port
+        assign port_decoded[o] = cand[v].port == PortWidth'(o);
+      end
+
+      // The path and bank are hints here, the output pick checks both again
+      assign ready[v] = cand[v].valid && target_ok && (port_decoded & path_open_i) != '0
+          && !(avoid_valid_i && avoid_bank_i == cand[v].bank);
+      assign normal_in[v] = ready[v] && cand[v].allocated;
+      assign urgent_in[v] = normal_in[v] && urgent[v] && !fresh;
+      assign spec_in[v] = ready[v] && !cand[v].allocated && offer_i.valid
+          && offer_i.vc == VcWidth'(v);
+    end
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_grant
+      logic [NumVcs-1:0] normal_ahead;
+
+      for (genvar w = 0; w < NumVcs; w++) begin : g_other
+        assign normal_ahead[w] = (w != v) && (rank[w] > rank[v]
+            || (rank[w] == rank[v] && normal_turn[v][w]));
+      end
+
       assign urgent_grant[v] = urgent_in[v] && (urgent_in & urgent_ahead[v]) == '0;
-      assign normal_grant[v] = normal_in[v] && (normal_in & normal_ahead[v]) == '0;
+      assign normal_grant[v] = normal_in[v] && (normal_in & normal_ahead) == '0;
     end
 
     logic [NumVcs-1:0] pick;
@@ -162,9 +163,20 @@ module cj_sa_input_pick #(
       end
     end
 
+    // One-hot select of the picked candidate, ahead of the late copy select
+    always_comb begin
+      copy_cand[c] = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (pick[v]) begin
+          copy_cand[c] = copy_cand[c] | cand[v];
+        end
+      end
+    end
+
     assign copy_pick[c]   = pick;
     assign copy_spec[c]   = spec;
     assign copy_urgent[c] = urgent_pick;
+    assign copy_ready[c]  = ready;
   end
 
   // Choose the copy. The head grant settles late, so it only steers this last select.
@@ -182,14 +194,14 @@ module cj_sa_input_pick #(
   assign next_urgent = head_grant_i ? copy_urgent[1] : copy_urgent[0];
   assign next_valid  = next_pick != '0;
 
-  // One-hot selects, to keep an index encode and a mux off the path
+  assign next_cand   = head_grant_i ? copy_cand[1] : copy_cand[0];
+
+  // One-hot select, to keep an index encode and a mux off the path
   always_comb begin
-    next_vc   = '0;
-    next_cand = '0;
+    next_vc = '0;
     for (int v = 0; v < NumVcs; v++) begin
       if (next_pick[v]) begin
-        next_vc   = next_vc | VcWidth'(v);
-        next_cand = next_cand | cand_i[v];
+        next_vc = next_vc | VcWidth'(v);
       end
     end
   end
@@ -253,7 +265,7 @@ module cj_sa_input_pick #(
   default disable iff (!rst_ni); a_pick_onehot :
   assert property ($onehot0(next_pick));
   a_next_ready :
-  assert property (next_valid |-> ready[next_vc]);
+  assert property (next_valid |-> copy_ready[head_grant_i][next_vc]);
   a_spec_only_unallocated :
   assert property (next_valid && next_spec |-> !next_cand.allocated);
   a_spec_matches_offer :
@@ -261,9 +273,9 @@ module cj_sa_input_pick #(
   a_nonspec_allocated :
   assert property (next_valid && !next_spec |-> next_cand.allocated);
   a_urgent_first :
-  assert property ((urgent_req & ~current) != '0 |-> next_valid && next_urgent);
-  a_granted_vc_not_picked_again :
-  assert property (head_grant_i |-> (next_pick & current) == '0);
+  assert property (g_copy[1].urgent_in != '0 |-> next_valid && next_urgent);
+  a_granted_vc_picks_next_head :
+  assert property (head_grant_i && (next_pick & current) != '0 |-> next_cand == next_i[pick_vc_q]);
   a_grant_was_picked :
   assert property (head_grant_i |-> pick_valid_q);
 `endif

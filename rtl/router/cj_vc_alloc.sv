@@ -2,25 +2,27 @@
 // Each input offers one head whose output VC can take a whole packet, oldest first, and
 // registers it with its target decoded. In the next cycle every output grants the oldest
 // offer naming it while its credit manager still shows room, and that grant draws all of
-// the packet's credits at once. Nothing is held after the grant, so several packets of one
-// output VC can be on their way through the crossbar together.
+// the packet's credits at once. A VC whose head sits in the offer register offers the head
+// behind it, which is refused when the one in front is not granted, and every failed
+// decision is reported to the input port so that it offers the failed head again.
 module cj_vc_alloc #(
     parameter cj_pkg::cfg_t Cfg = cj_pkg::DefaultCfg,
     localparam int unsigned NumPorts = Cfg.num_ports,
     localparam int unsigned NumVcs = Cfg.num_vcs
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  cj_pkg::vc_cand_t  [NumPorts-1:0][NumVcs-1:0] cand_i,
-    input  logic              [NumPorts-1:0][NumVcs-1:0] ready_i,
-    output cj_pkg::in_grant_t [NumPorts-1:0]             va_offer_o,
-    output cj_pkg::in_grant_t [NumPorts-1:0]             va_grant_o,
-    output logic              [NumPorts-1:0][NumVcs-1:0] draw_o,
-    output logic              [NumPorts-1:0][       1:0] draw_length_o,
-    output logic              [NumPorts-1:0]             draw_valid_o,
-    output logic              [NumPorts-1:0]             request_port_o,
-    input  logic              [NumPorts-1:0]             slice_clk_i,
-    output logic              [NumPorts-1:0]             slice_active_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  cj_pkg::vc_cand_t  [NumPorts-1:0][NumVcs-1:0][1:0] cand_i,
+    input  logic              [NumPorts-1:0][NumVcs-1:0]      ready_i,
+    output cj_pkg::in_grant_t [NumPorts-1:0]                  va_offer_o,
+    output cj_pkg::in_grant_t [NumPorts-1:0]                  va_grant_o,
+    output cj_pkg::in_grant_t [NumPorts-1:0]                  va_refuse_o,
+    output logic              [NumPorts-1:0][NumVcs-1:0]      draw_o,
+    output logic              [NumPorts-1:0][       1:0]      draw_length_o,
+    output logic              [NumPorts-1:0]                  draw_valid_o,
+    output logic              [NumPorts-1:0]                  request_port_o,
+    input  logic              [NumPorts-1:0]                  slice_clk_i,
+    output logic              [NumPorts-1:0]                  slice_active_o
 );
 
   import cj_pkg::*;
@@ -40,17 +42,31 @@ module cj_vc_alloc #(
   logic [NumPorts-1:0]                  grant_valid_q;
   logic [NumPorts-1:0][    VcWidth-1:0] grant_vc_q;
 
+  // Last decision per input, and whether the offer now under decision is a follower
+  logic [NumPorts-1:0]                  decided_q;
+  logic [NumPorts-1:0][    VcWidth-1:0] decided_vc_q;
+  logic [NumPorts-1:0]                  follower_q;
+  logic [NumPorts-1:0]                  refused;
+  logic [NumPorts-1:0]                  missed;
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_refuse
+    assign refused[i] = follower_q[i] && !grant_valid_q[i];
+    assign missed[i]  = decided_q[i] && !grant_valid_q[i];
+  end
+
   // Input pick
   for (genvar i = 0; i < NumPorts; i++) begin : g_input
-    logic [      NumVcs-1:0]                eligible;
-    logic [      NumVcs-1:0]                oldest;
-    logic [   NumLevels-1:0]                present;
-    logic [      NumVcs-1:0][ NumPorts-1:0] vc_port;
-    logic [      NumVcs-1:0][   NumVcs-1:0] vc_out_vc;
-    logic [      NumVcs-1:0][NumLevels-1:0] vc_level;
-    logic [      NumVcs-1:0]                pick_grant;
-    logic [VcIndexWidth-1:0]                pick_index;
-    logic                                   pick_valid;
+    logic     [      NumVcs-1:0]                eligible;
+    logic     [      NumVcs-1:0]                oldest;
+    logic     [   NumLevels-1:0]                present;
+    logic     [      NumVcs-1:0][ NumPorts-1:0] vc_port;
+    logic     [      NumVcs-1:0][   NumVcs-1:0] vc_out_vc;
+    logic     [      NumVcs-1:0][NumLevels-1:0] vc_level;
+    logic     [      NumVcs-1:0]                pick_grant;
+    logic     [VcIndexWidth-1:0]                pick_index;
+    logic                                       pick_valid;
+    logic     [      NumVcs-1:0]                behind;
+    vc_cand_t [      NumVcs-1:0]                seen;
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       /* verilator lint_off UNUSEDSIGNAL */  // the bank matters to switch allocation only
@@ -58,9 +74,13 @@ module cj_vc_alloc #(
       /* verilator lint_on UNUSEDSIGNAL */
       logic     [NumPorts-1:0] ready_here;
       logic                    target_ok;
-      logic                    in_flight;
 
-      assign cand = cand_i[i][v];
+      // The head in the offer register is counted by the port only at the end of this cycle,
+      // so its VC shows the head behind it in slot 1. A refused follower was never counted, and
+      // after a failed decision the port shows the failed head in slot 0 again.
+      assign behind[v] = offer_valid_q[i] && offer_vc_q[i] == VcWidth'(v) && !refused[i];
+      assign cand = behind[v] ? cand_i[i][v][1] : cand_i[i][v][0];
+      assign seen[v] = cand;
 
       for (genvar o = 0; o < NumPorts; o++) begin : g_port
         assign vc_port[v][o] = cand.port == PortWidth'(o);
@@ -71,13 +91,8 @@ module cj_vc_alloc #(
         assign vc_out_vc[v][w] = cand.out_vc == VcWidth'(w);
       end
 
-      // A head stays out of the pick while it sits in the offer register and in the cycle
-      // its grant is reported, because its allocated flag shows only a cycle after that.
-      assign target_ok = 32'(cand.port) < NumPorts && 32'(cand.out_vc) < NumVcs;
-      assign in_flight = (offer_valid_q[i] && offer_vc_q[i] == VcWidth'(v))
-          || (grant_valid_q[i] && grant_vc_q[i] == VcWidth'(v));
-      assign eligible[v] = cand.valid && !cand.allocated && target_ok && !in_flight
-          && (vc_port[v] & ready_here) != '0;
+      assign target_ok   = 32'(cand.port) < NumPorts && 32'(cand.out_vc) < NumVcs;
+      assign eligible[v] = cand.valid && target_ok && (vc_port[v] & ready_here) != '0;
 
       for (genvar l = 0; l < NumLevels; l++) begin : g_level
         assign vc_level[v][l] = cand.rank > RankWidth'(l);
@@ -127,7 +142,7 @@ module cj_vc_alloc #(
           port_decoded   = port_decoded | vc_port[v];
           out_vc_decoded = out_vc_decoded | vc_out_vc[v];
           level          = level | vc_level[v];
-          length         = length | cand_i[i][v].length;
+          length         = length | seen[v].length;
         end
       end
     end
@@ -140,13 +155,19 @@ module cj_vc_alloc #(
     logic [  NumLevels-1:0] level_q;
     logic [LengthWidth-1:0] length_q;
 
+    logic                   follow_q;
+
     always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q <= 1'b0;
+        valid_q  <= 1'b0;
+        follow_q <= 1'b0;
       end else begin
-        valid_q <= pick_valid;
+        valid_q  <= pick_valid;
+        follow_q <= (pick_grant & behind) != '0;
       end
     end
+
+    assign follower_q[i] = follow_q;
 
     always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -187,7 +208,7 @@ module cj_vc_alloc #(
     // The ready bit was already checked at the input pick, but a draw in between may
     // have used up the room, so we look again here
     for (genvar i = 0; i < NumPorts; i++) begin : g_request
-      assign request[o][i] = offer_valid_q[i] && offer_port_q[i][o]
+      assign request[o][i] = offer_valid_q[i] && !refused[i] && offer_port_q[i][o]
           && (offer_out_vc_q[i] & ready_i[o]) != '0;
     end
 
@@ -246,28 +267,53 @@ module cj_vc_alloc #(
       assign live[o]    = request[o][i];
     end
 
+    logic               valid_q;
+    logic [VcWidth-1:0] vc_q;
+    logic               live_q;
+    logic [VcWidth-1:0] live_vc_q;
+
     always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
       if (!rst_ni) begin
-        grant_valid_q[i] <= 1'b0;
+        valid_q <= 1'b0;
       end else begin
-        grant_valid_q[i] <= granted != '0;
+        valid_q <= granted != '0;
       end
     end
 
     always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
       if (!rst_ni) begin
-        grant_vc_q[i] <= '0;
+        vc_q <= '0;
       end else if (granted != '0) begin
-        grant_vc_q[i] <= offer_vc_q[i];
+        vc_q <= offer_vc_q[i];
       end
     end
 
-    assign va_grant_o[i].valid = grant_valid_q[i];
-    assign va_grant_o[i].vc    = grant_vc_q[i];
+    always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q    <= 1'b0;
+        live_vc_q <= '0;
+      end else begin
+        live_q <= live != '0;
+        if (live != '0) begin
+          live_vc_q <= offer_vc_q[i];
+        end
+      end
+    end
+
+    assign grant_valid_q[i]     = valid_q;
+    assign grant_vc_q[i]        = vc_q;
+    assign decided_q[i]         = live_q;
+    assign decided_vc_q[i]      = live_vc_q;
+
+    assign va_refuse_o[i].valid = missed[i];
+    assign va_refuse_o[i].vc    = decided_vc_q[i];
+
+    assign va_grant_o[i].valid  = grant_valid_q[i];
+    assign va_grant_o[i].vc     = grant_vc_q[i];
 
     // Offer under decision, which switch allocation may pick speculatively
-    assign va_offer_o[i].valid = live != '0;
-    assign va_offer_o[i].vc    = offer_vc_q[i];
+    assign va_offer_o[i].valid  = live != '0;
+    assign va_offer_o[i].vc     = offer_vc_q[i];
   end
 
   // Slice p is input p's pick and grant register and output p's pick
@@ -275,20 +321,22 @@ module cj_vc_alloc #(
     logic [NumVcs-1:0] cand_valid;
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      assign cand_valid[v] = cand_i[p][v].valid;
+      assign cand_valid[v] = cand_i[p][v][0].valid;
     end
 
     assign slice_active_o[p] = cand_valid != '0 || offer_valid_q[p] || grant_valid_q[p]
-        || request[p] != '0;
+        || decided_q[p] || request[p] != '0;
   end
 
   // Output named by any candidate
   for (genvar o = 0; o < NumPorts; o++) begin : g_request_port
-    logic [NumPorts-1:0][NumVcs-1:0] names;
+    logic [NumPorts-1:0][NumVcs-1:0][1:0] names;
 
     for (genvar i = 0; i < NumPorts; i++) begin : g_input
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        assign names[i][v] = cand_i[i][v].valid && cand_i[i][v].port == PortWidth'(o);
+        for (genvar k = 0; k < 2; k++) begin : g_slot
+          assign names[i][v][k] = cand_i[i][v][k].valid && cand_i[i][v][k].port == PortWidth'(o);
+        end
       end
     end
 
@@ -299,6 +347,12 @@ module cj_vc_alloc #(
   default clocking cb @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  function automatic logic [NumPorts-1:0] live_of(int unsigned input_index);
+    logic [NumPorts-1:0] live;
+    for (int o = 0; o < NumPorts; o++) live[o] = request[o][input_index];
+    return live;
+  endfunction
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_check_output
     a_one_grant_per_output :
@@ -327,17 +381,25 @@ module cj_vc_alloc #(
   for (genvar i = 0; i < NumPorts; i++) begin : g_check_input
     a_offer_decoded :
     assert property (offer_valid_q[i] |-> $onehot(offer_port_q[i]) && $onehot(offer_out_vc_q[i]));
-    a_grant_to_free_head :
-    assert property (va_grant_o[i].valid |-> cand_i[i][va_grant_o[i].vc].valid
-        && !cand_i[i][va_grant_o[i].vc].allocated);
     a_offer_ready :
     assert property (g_input[i].pick_valid
-        |-> ready_i[cand_i[i][g_input[i].pick_index].port[PortIndexWidth-1:0]][cand_i[i][g_input[i].pick_index].out_vc]);
+        |-> ready_i[g_input[i].seen[g_input[i].pick_index].port[PortIndexWidth-1:0]][g_input[i].seen[g_input[i].pick_index].out_vc]);
+    a_no_grant_refused :
+    assert property (refused[i] |-> live_of(i) == '0);
+    a_follower_after_grant :
+    assert property (offer_valid_q[i] && follower_q[i] && !refused[i] |-> grant_valid_q[i]
+        && grant_vc_q[i] == offer_vc_q[i]);
+    a_refuse_after_live :
+    assert property (va_refuse_o[i].valid |-> $past(
+        va_offer_o[i].valid
+    ) && $past(
+        va_offer_o[i].vc
+    ) == va_refuse_o[i].vc);
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_check_vc
       a_pick_oldest :
       assert property (g_input[i].pick_valid && g_input[i].eligible[v]
-          |-> cand_i[i][v].rank <= cand_i[i][g_input[i].pick_index].rank);
+          |-> g_input[i].seen[v].rank <= g_input[i].seen[g_input[i].pick_index].rank);
     end
   end
 `endif

@@ -57,7 +57,10 @@ module alloc_env #(
 
   // DUT connections
   vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] cand;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] next;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0][1:0] va_cand;
   vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] sa_cand;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] sa_next;
   logic        [NumPorts-1:0][  NumVcs-1:0] ready;
   send_t       [NumPorts-1:0]               send;
   logic        [NumPorts-1:0]               avoid_valid;
@@ -65,6 +68,7 @@ module alloc_env #(
   logic        [ NumRows-1:0][NumPorts-1:0] col_free;
   in_grant_t   [NumPorts-1:0]               va_offer;
   in_grant_t   [NumPorts-1:0]               va_grant;
+  in_grant_t   [NumPorts-1:0]               va_refuse;
   logic        [NumPorts-1:0][  NumVcs-1:0] draw;
   logic        [NumPorts-1:0][         1:0] draw_length;
   logic        [NumPorts-1:0]               draw_valid;
@@ -93,10 +97,11 @@ module alloc_env #(
   ) u_vc_alloc (
       .clk_i         (clk_i),
       .rst_ni        (dut_rst_n),
-      .cand_i        (cand),
+      .cand_i        (va_cand),
       .ready_i       (ready),
       .va_offer_o    (va_offer),
       .va_grant_o    (va_grant),
+      .va_refuse_o   (va_refuse),
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),
@@ -105,11 +110,17 @@ module alloc_env #(
       .slice_active_o(va_active)
   );
 
-  // As in the router, switch allocation sees a head as allocated from its VC grant on
+  // As in the router, switch allocation sees a head as allocated from its VC grant on. The
+  // grant goes to the first committed head that has not drawn, which is the head behind the
+  // switch candidate when the candidate has drawn already.
   always_comb begin
     sa_cand = cand;
+    sa_next = next;
     for (int i = 0; i < NumPorts; i++) begin
-      if (va_grant[i].valid) sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+      if (va_grant[i].valid) begin
+        if (!cand[i][va_grant[i].vc].allocated) sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+        else sa_next[i][va_grant[i].vc].allocated = 1'b1;
+      end
     end
   end
 
@@ -119,6 +130,7 @@ module alloc_env #(
       .clk_i         (clk_i),
       .rst_ni        (dut_rst_n),
       .cand_i        (sa_cand),
+      .next_i        (sa_next),
       .send_i        (send),
       .avoid_valid_i (avoid_valid),
       .avoid_bank_i  (avoid_bank),
@@ -134,7 +146,13 @@ module alloc_env #(
   // Input port model
   packet_s      queue           [NumPorts] [  NumVcs] [$];
   int           popped          [NumPorts] [  NumVcs];
-  bit           allocated       [NumPorts] [  NumVcs];
+  int           committed       [NumPorts] [  NumVcs];
+  int           drawn           [NumPorts] [  NumVcs];
+  int           offer_index     [NumPorts];
+  bit           shown_last      [NumPorts] [  NumVcs] [2];
+  int           shown_id_last   [NumPorts] [  NumVcs] [2];
+  bit           shown_ok_last   [NumPorts] [  NumVcs] [2];
+  int           shown_rank_last [NumPorts] [  NumVcs] [2];
   bit           send_active     [NumPorts];
   int           send_vc         [NumPorts];
 
@@ -152,16 +170,13 @@ module alloc_env #(
   drain_s       drain_order     [NumPorts] [       $];
   int           path_owner      [ NumRows] [NumPorts];
 
-  // Last cycle's draws, offers and input-pick view
+  // Last cycle's draws, offers and VC-allocation candidates
   int           draw_vc_last    [NumPorts];
   int           draw_length_last[NumPorts];
   bit           offer_last      [NumPorts];
   int           offer_vc_last   [NumPorts];
   int           offer_port_last [NumPorts];
   int           offer_rank_last [NumPorts];
-  bit           eligible_last   [NumPorts] [  NumVcs];
-  int           rank_last       [NumPorts] [  NumVcs];
-  int           top_rank_last   [NumPorts];
 
   // Liveness
   bit           live_last       [NumPorts] [  NumVcs];
@@ -182,6 +197,14 @@ module alloc_env #(
   int           worst_wait;
   int           window_start;
   int           window_flits;
+
+  // Directed holds: an output's ready bits low, or a column full, in one cycle
+  int           block_ready_cycle;
+  int           block_ready_port;
+  int           block_column_cycle;
+  int           block_column_row;
+  int           block_column_port;
+  int           refusals;
 
   // Stimulus knobs, in percent
   int           new_rate;
@@ -302,35 +325,61 @@ module alloc_env #(
     return (popped[input_port][vc] > 0) ? 1 : 0;
   endfunction
 
-  function automatic bit head_visible(int input_port, int vc);
+  // Heads counted from the switch candidate. The port shows a head only once every head in
+  // front of it has arrived.
+  function automatic bit shown_at(int input_port, int vc, int offset);
     int index;
-    index = head_index(input_port, vc);
-    return queue[input_port][vc].size() > index && queue[input_port][vc][index].arrive[0] <= cycle;
+    index = head_index(input_port, vc) + offset;
+    for (int k = head_index(input_port, vc); k <= index; k++) begin
+      if (queue[input_port][vc].size() <= k || queue[input_port][vc][k].arrive[0] > cycle) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic packet_s head_at(int input_port, int vc, int offset);
+    return queue[input_port][vc][head_index(input_port, vc)+offset];
+  endfunction
+
+  function automatic bit head_visible(int input_port, int vc);
+    return shown_at(input_port, vc, 0);
   endfunction
 
   function automatic packet_s head_of(int input_port, int vc);
-    return queue[input_port][vc][head_index(input_port, vc)];
+    return head_at(input_port, vc, 0);
+  endfunction
+
+  // Heads offered so far. A refusal rolls the count back to the drawn heads, and the port shows
+  // the rolled-back position already in the refusal cycle.
+  function automatic int offered(int input_port, int vc);
+    if (va_refuse[input_port].valid && int'(va_refuse[input_port].vc) == vc) return drawn[input_port][vc];
+    return committed[input_port][vc];
+  endfunction
+
+  function automatic vc_cand_t cand_for(int input_port, int vc, int offset, bit allocated);
+    vc_cand_t c;
+    c = vc_cand_t'($urandom);
+    c.valid = 1'b0;
+    if (shown_at(input_port, vc, offset)) begin
+      packet_s head;
+      head = head_at(input_port, vc, offset);
+      c.valid = 1'b1;
+      c.allocated = allocated;
+      c.length = 2'(head.length);
+      c.port = PortWidth'(head.port);
+      c.out_vc = VcWidth'(head.out_vc);
+      c.rank = RankWidth'(head.rank);
+      c.bank = head.bank[0];
+    end
+    return c;
   endfunction
 
   // Input ports, credit managers and column buffers as seen in this cycle
   task automatic drive();
     for (int i = 0; i < NumPorts; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        vc_cand_t c;
-        c = vc_cand_t'($urandom);
-        c.valid = 1'b0;
-        if (head_visible(i, v)) begin
-          packet_s head;
-          head = head_of(i, v);
-          c.valid = 1'b1;
-          c.allocated = allocated[i][v];
-          c.length = 2'(head.length);
-          c.port = PortWidth'(head.port);
-          c.out_vc = VcWidth'(head.out_vc);
-          c.rank = RankWidth'(head.rank);
-          c.bank = head.bank[0];
-        end
-        cand[i][v] = c;
+        cand[i][v] = cand_for(i, v, 0, drawn[i][v] >= 1);
+        next[i][v] = cand_for(i, v, 1, drawn[i][v] >= 2);
+        for (int k = 0; k < 2; k++) va_cand[i][v][k] = cand_for(i, v, offered(i, v) + k, 1'b0);
       end
 
       send[i] = send_t'($urandom);
@@ -352,10 +401,12 @@ module alloc_env #(
     end
 
     for (int o = 0; o < NumPorts; o++) begin
-      for (int v = 0; v < NumVcs; v++) ready[o][v] = ready_q[o][v];
+      for (int v = 0; v < NumVcs; v++) ready[o][v] = ready_q[o][v] && !(cycle == block_ready_cycle && o == block_ready_port);
     end
     for (int r = 0; r < NumRows; r++) begin
-      for (int o = 0; o < NumPorts; o++) col_free[r][o] = col_free_q[r][o];
+      for (int o = 0; o < NumPorts; o++)
+        col_free[r][o] = col_free_q[r][o]
+            && !(cycle == block_column_cycle && r == block_column_row && o == block_column_port);
     end
   endtask
 
@@ -395,7 +446,9 @@ module alloc_env #(
       named = 0;
       for (int i = 0; i < NumPorts; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          if (head_visible(i, v) && head_of(i, v).port == o) named = 1;
+          for (int k = 0; k < 2; k++)
+            if (shown_at(i, v, offered(i, v) + k) && head_at(i, v, offered(i, v) + k).port == o)
+              named = 1;
         end
       end
       if (request_port[o] !== named)
@@ -416,7 +469,7 @@ module alloc_env #(
       for (int v = 0; v < NumVcs; v++) if (draw[o][v]) draw_vc_now[o] = v;
       draw_len_now[o] = int'(draw_length[o]);
       if (draw_len_now[o] < 1) fail($sformatf("draw of output %0d with length 0", o));
-      if (!ready_q[o][draw_vc_now[o]])
+      if (!ready[o][draw_vc_now[o]])
         fail($sformatf("draw on (%0d,%0d) without ready", o, draw_vc_now[o]));
       if (!allowed(o, draw_vc_now[o], draw_len_now[o]))
         fail($sformatf(
@@ -426,20 +479,21 @@ module alloc_env #(
         fail($sformatf("count of (%0d,%0d) above the buffer", o, draw_vc_now[o]));
     end
 
-    // VC grants, which report last cycle's output pick
+    // VC grants, which report last cycle's output pick. Heads draw in queue order, so the grant
+    // belongs to the first committed head that has not drawn, which is the head offered then.
     for (int i = 0; i < NumPorts; i++) begin
       packet_s head;
       int      v;
       if (!va_grant[i].valid) continue;
       v = int'(va_grant[i].vc);
-      if (v >= NumVcs || !head_visible(i, v) || allocated[i][v]) begin
-        fail($sformatf("VA grant to input %0d VC %0d without a free head", i, v));
+      if (v >= NumVcs || drawn[i][v] >= committed[i][v] || !shown_at(i, v, drawn[i][v])) begin
+        fail($sformatf("VA grant to input %0d VC %0d without an offered head", i, v));
         continue;
       end
-      head = head_of(i, v);
+      head = head_at(i, v, drawn[i][v]);
       va_now[i][v] = 1;
       va_cycle[head.id] = cycle;
-      if (!offer_last[i] || offer_vc_last[i] != v)
+      if (!offer_last[i] || offer_vc_last[i] != v || offer_index[i] != head.id)
         fail($sformatf("VA grant to input %0d VC %0d that was not offered", i, v));
       if (granted_to[head.port]) fail($sformatf("two VA grants for output %0d", head.port));
       granted_to[head.port]   = 1;
@@ -447,6 +501,17 @@ module alloc_env #(
       if (draw_vc_last[head.port] != head.out_vc || draw_length_last[head.port] != head.length)
         fail($sformatf("VA grant to input %0d without its draw on output %0d", i, head.port));
       draw_used[head.port] = 1;
+    end
+
+    // A decision that failed is reported in the next cycle, and only then
+    for (int i = 0; i < NumPorts; i++) begin
+      bit expect_refuse;
+      expect_refuse = offer_last[i] && !va_grant[i].valid;
+      if (va_refuse[i].valid !== expect_refuse
+          || (expect_refuse && int'(va_refuse[i].vc) != offer_vc_last[i]))
+        fail($sformatf("input %0d refusal %p, expected %0b on VC %0d", i, va_refuse[i], expect_refuse,
+                       offer_vc_last[i]));
+      if (expect_refuse) refusals++;
     end
 
     // Oldest offer first, and a grant whenever an offer could go
@@ -465,40 +530,51 @@ module alloc_env #(
         fail($sformatf("draw on output %0d without grant", o));
     end
 
-    // Offers under decision now, and the input pick that made them
+    // Offers under decision now. A live offer is the first head after the committed ones, and it
+    // was shown to the pick in the cycle before, with its output VC ready then. No head of another
+    // VC that the pick surely saw may be older.
     for (int i = 0; i < NumPorts; i++) begin
       int v;
       offer_last[i] = 0;
       v = int'(va_offer[i].vc);
       if (va_offer[i].valid) begin
-        if (v >= NumVcs || !head_visible(i, v) || allocated[i][v]) begin
-          fail($sformatf("VA offer of input %0d VC %0d without a free head", i, v));
+        if (v >= NumVcs || !shown_at(i, v, committed[i][v])) begin
+          fail($sformatf("VA offer of input %0d VC %0d without a head to offer", i, v));
         end else begin
           packet_s head;
-          head = head_of(i, v);
-          if (!eligible_last[i][v])
+          head = head_at(i, v, committed[i][v]);
+          if (va_refuse[i].valid && int'(va_refuse[i].vc) == v)
+            fail($sformatf("VA offer of input %0d VC %0d in its refusal cycle", i, v));
+          if (!((shown_last[i][v][0] && shown_id_last[i][v][0] == head.id && shown_ok_last[i][v][0])
+                || (shown_last[i][v][1] && shown_id_last[i][v][1] == head.id && shown_ok_last[i][v][1])))
             fail($sformatf("VA offer of input %0d VC %0d that was not eligible", i, v));
-          else if (rank_last[i][v] < top_rank_last[i])
-            fail($sformatf("VA offer of input %0d VC %0d is not the oldest", i, v));
-          offer_last[i] = ready_q[head.port][head.out_vc];
+          for (int w = 0; w < NumVcs; w++) begin
+            bit older;
+            if (w == v) continue;
+            older = 1;
+            for (int k = 0; k < 2; k++)
+              if (!(shown_last[i][w][k] && shown_ok_last[i][w][k] && shown_rank_last[i][w][k] > head.rank))
+                older = 0;
+            if (older) fail($sformatf("VA offer of input %0d VC %0d is not the oldest", i, v));
+          end
+          offer_last[i] = 1;
           offer_vc_last[i] = v;
+          offer_index[i] = head.id;
           offer_port_last[i] = head.port;
           offer_rank_last[i] = head.rank;
         end
       end
 
-      // The offer register is not visible while its offer does not request, so the VC
-      // shown in it counts as eligible but is left out of the oldest rank
-      top_rank_last[i] = -1;
+      // What the pick sees now, for the next cycle's check
       for (int w = 0; w < NumVcs; w++) begin
-        eligible_last[i][w] = 0;
-        if (!head_visible(i, w) || allocated[i][w]) continue;
-        if (va_grant[i].valid && int'(va_grant[i].vc) == w) continue;
-        if (!ready_q[head_of(i, w).port][head_of(i, w).out_vc]) continue;
-        eligible_last[i][w] = 1;
-        rank_last[i][w] = head_of(i, w).rank;
-        if (w == v) continue;
-        if (rank_last[i][w] > top_rank_last[i]) top_rank_last[i] = rank_last[i][w];
+        for (int k = 0; k < 2; k++) begin
+          shown_last[i][w][k] = va_cand[i][w][k].valid;
+          shown_ok_last[i][w][k] = 0;
+          if (!va_cand[i][w][k].valid) continue;
+          shown_id_last[i][w][k] = head_at(i, w, offered(i, w) + k).id;
+          shown_rank_last[i][w][k] = int'(va_cand[i][w][k].rank);
+          shown_ok_last[i][w][k] = ready[va_cand[i][w][k].port][va_cand[i][w][k].out_vc];
+        end
       end
     end
 
@@ -530,11 +606,11 @@ module alloc_env #(
         end
         packet = queue[i][v][0];
         index  = 0;
-        if (!allocated[i][v] && !va_now[i][v]) begin
+        if (drawn[i][v] == 0 && !va_now[i][v]) begin
           fail($sformatf("SA grant to input %0d VC %0d without VA", i, v));
           continue;
         end
-        if (!allocated[i][v]) spec_grants++;
+        if (drawn[i][v] == 0) spec_grants++;
         head_now[i][v] = 1;
       end
       o = packet.port;
@@ -584,7 +660,7 @@ module alloc_env #(
         bit      holds;
         packet_s head;
         live_now[i][v] = 0;
-        holds = head_visible(i, v) && (allocated[i][v] || va_now[i][v]);
+        holds = head_visible(i, v) && (drawn[i][v] > 0 || va_now[i][v]);
         if (holds) begin
           head = head_of(i, v);
           live_now[i][v] = !send_active[i] && col_free_q[row_of(i)][head.port] && path_owner[
@@ -602,9 +678,13 @@ module alloc_env #(
       end
     end
 
-    // Advance the input ports
+    // Advance the input ports: draws, refusals and live offers by the port's own rule
     for (int i = 0; i < NumPorts; i++) begin
-      for (int v = 0; v < NumVcs; v++) if (va_now[i][v]) allocated[i][v] = 1;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (va_now[i][v]) drawn[i][v]++;
+        if (va_refuse[i].valid && int'(va_refuse[i].vc) == v) committed[i][v] = drawn[i][v];
+        else if (va_offer[i].valid && int'(va_offer[i].vc) == v) committed[i][v]++;
+      end
     end
     for (int i = 0; i < NumPorts; i++) begin
       packet_s      packet;
@@ -633,7 +713,8 @@ module alloc_env #(
         entry.length = packet.length;
         entry.sent = 0;
         head_cycle[packet.id] = cycle;
-        allocated[i][v] = 0;
+        drawn[i][v]--;
+        committed[i][v]--;
         reserved[row][packet.port] += packet.length;
         drain_order[packet.port].push_back(entry);
       end
@@ -817,6 +898,89 @@ module alloc_env #(
     drain(1000);
   endtask
 
+  // Six one-flit heads of one VC, one per cycle, for four outputs. Every head must cross the
+  // switch two cycles after it is shown: picked, decided and confirmed without waiting for the
+  // head in front of it.
+  task automatic run_head_train();
+    int first;
+    int start;
+    set_knobs(0, 100, 100, 0, 0, 0);
+    first = next_packet;
+    start = cycle + 1;
+    for (int k = 0; k < 6; k++) add_packet(0, 0, 1, 1 + (k % 4), 0, 3, start + k, 0);
+    repeat (30) step(0);
+    for (int k = 0; k < 6; k++) begin
+      if (!head_cycle.exists(first + k)) fail($sformatf("head train: head %0d never crossed", k + 1));
+      else if (head_cycle[first+k] != start + k + 2)
+        fail($sformatf("head train: head %0d crossed in cycle %0d, expected %0d", k + 1,
+                       head_cycle[first+k] - start + 1, k + 3));
+    end
+    drain(200);
+  endtask
+
+  // The third head of a train loses its output pick, either because its output's ready bits
+  // fall in that cycle or because an older head of another input wins the output. The head
+  // behind it, already picked, must not draw first, and both are offered again in order.
+  task automatic run_refusal(bit rival);
+    int first;
+    int start;
+    int refused_before;
+    set_knobs(0, 100, 100, 0, 0, 0);
+    first = next_packet;
+    start = cycle + 1;
+    refused_before = refusals;
+    for (int k = 0; k < 6; k++) add_packet(0, 0, 1, 1 + (k % 4), 0, 3, start + k, 0);
+    if (rival) add_packet(Subswitch, 1, 1, 3, 1, 12, start + 2, 0);
+    else begin
+      block_ready_cycle = start + 3;
+      block_ready_port  = 3;
+    end
+    repeat (40) step(0);
+    block_ready_cycle = -1;
+    for (int k = 0; k < 6; k++) begin
+      if (!va_cycle.exists(first + k) || !head_cycle.exists(first + k))
+        fail($sformatf("refusal case: head %0d did not finish", k + 1));
+    end
+    if (errors == 0) begin
+      for (int k = 1; k < 6; k++) begin
+        if (va_cycle[first+k] <= va_cycle[first+k-1] || head_cycle[first+k] <= head_cycle[first+k-1])
+          fail($sformatf("refusal case: head %0d drew or crossed before head %0d", k + 1, k));
+      end
+      // The failed head is offered again in the refusal cycle and crosses two cycles late
+      if (head_cycle[first+2] != start + 6)
+        fail($sformatf("refusal case: head 3 crossed in cycle %0d, expected %0d", head_cycle[first+2] - start + 1,
+                       7));
+      if (rival && refusals == refused_before) fail("refusal case: the lost decision was never refused");
+    end
+    drain(200);
+  endtask
+
+  // The third head of a train wins its VC but loses its speculative switch pick, because its
+  // column is full in that cycle. The full column also keeps it out of that cycle's pick, so it
+  // crosses two cycles late, and the heads behind it follow one per cycle.
+  task automatic run_spec_loss();
+    int first;
+    int start;
+    set_knobs(0, 100, 100, 0, 0, 0);
+    first = next_packet;
+    start = cycle + 1;
+    for (int k = 0; k < 6; k++) add_packet(0, 0, 1, 1 + (k % 4), 0, 3, start + k, 0);
+    block_column_cycle = start + 4;
+    block_column_row = 0;
+    block_column_port = 3;
+    repeat (30) step(0);
+    block_column_cycle = -1;
+    for (int k = 0; k < 6; k++) begin
+      int expected;
+      expected = (k < 2) ? start + k + 2 : start + k + 4;
+      if (!head_cycle.exists(first + k)) fail($sformatf("speculative loss: head %0d never crossed", k + 1));
+      else if (head_cycle[first+k] != expected)
+        fail($sformatf("speculative loss: head %0d crossed in cycle %0d, expected %0d", k + 1,
+                       head_cycle[first+k] - start + 1, expected - start + 1));
+    end
+    drain(200);
+  endtask
+
   initial begin
     int  cycles;
     real throughput;
@@ -835,13 +999,12 @@ module alloc_env #(
       draw_vc_last[i] = -1;
       draw_length_last[i] = 0;
       offer_last[i] = 0;
-      top_rank_last[i] = -1;
       for (int v = 0; v < NumVcs; v++) begin
         popped[i][v] = 0;
-        allocated[i][v] = 0;
+        drawn[i][v] = 0;
+        committed[i][v] = 0;
+        for (int k = 0; k < 2; k++) shown_last[i][v][k] = 0;
         used[i][v] = 0;
-        eligible_last[i][v] = 0;
-        rank_last[i][v] = 0;
         live_last[i][v] = 0;
         live_wait[i][v] = 0;
       end
@@ -861,7 +1024,15 @@ module alloc_env #(
     end
     set_knobs(0, 100, 100, 0, 0, 0);
     cand = '0;
+    next = '0;
+    va_cand = '0;
     send = '0;
+    block_ready_cycle = -1;
+    block_ready_port = 0;
+    block_column_cycle = -1;
+    block_column_row = 0;
+    block_column_port = 0;
+    refusals = 0;
     avoid_valid = '0;
     avoid_bank = '0;
     ready = '0;
@@ -874,6 +1045,10 @@ module alloc_env #(
     run_overlap();
     run_back_to_back();
     run_young_head();
+    run_head_train();
+    run_refusal(0);
+    run_refusal(1);
+    run_spec_loss();
 
     // Random phases: open, credit and drain pressure, hot spot, bank pressure, late bodies
     for (int phase = 0; cycle < cycles; phase++) begin
@@ -910,8 +1085,9 @@ module alloc_env #(
            ));
     if (spec_grants == 0) fail("no speculative grant seen");
 
-    $display("alloc %0d ports: %0d flits, %0d speculative heads, worst ready wait %0d", NumPorts,
-             flits_granted, spec_grants, worst_wait);
+    $display("alloc %0d ports: %0d flits, %0d speculative heads, %0d refusals, worst ready wait %0d",
+             NumPorts, flits_granted, spec_grants, refusals, worst_wait);
+    if (refusals == 0) fail("no failed VC decision seen");
     $display("alloc %0d ports: saturation throughput %0.3f flits per input and cycle", NumPorts,
              throughput);
     $display("alloc %0d ports: %0d errors", NumPorts, errors);
