@@ -353,6 +353,62 @@ part in it, from the requirements, the specification and the RTL it changed (H2 
        (address bits 31:6) and leave the node field out.
      - group_level (loopback run, the phase that writes one line under both names)
 
+Back-to-back head revision
+--------------------------
+
+An input VC used to offer its next head only after the switch had taken the one in front, so one-flit
+packets of one VC left at a third of the link rate. The change that offers the heads of a VC one per cycle
+was reviewed before its RTL was written, and these are the faults found in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 37 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - B1
+     - high
+     - Two inputs each receive a one-flit head for the same output, and the older one wins it. The loser was
+       offered live and counted, but with no follower behind it nothing rolled the count back. It was never
+       offered again, and a later head of its VC drew credits and confirmed the loser's speculative switch
+       pick, which then crossed without credits.
+     - Every live offer that is not granted is refused in the next cycle, follower or not. The port sets its
+       offered count back to the drawn count, so the failed head is the next one offered.
+     - alloc (refusal case with an older rival, random phases against a port model that counts offered and
+       drawn heads), assertions in cj_input_cand that a VC grant takes an offered head that has not drawn
+   * - B2
+     - high
+     - A leader is live and loses while its follower is picked. If the pick in the refusal cycle read the
+       first VC candidate from the count that still held the leader, the follower was offered without the
+       follower mark and drew before the leader.
+     - In the refusal cycle the port already shows the rolled-back position, so the pick sees the failed
+       leader again. The refused follower reads the first candidate, never the second.
+     - alloc (both refusal cases check draws in queue order), input_port (counts against a model queue)
+   * - B3
+     - medium
+     - VC 0 and VC 3 alternate one-flit heads. Each VC alternates its own banks, so the buffer sees banks
+       0, 0, 1, 1. At an 8-cycle hop every read meets a write of its own bank, the bellow cannot drain every
+       second cycle, and avoid delays one head in four by a cycle in either phase.
+     - While the bellow will hold a write, the arrival goes to the other bank when it has a free slot. A
+       model of the bellow rules showed no slip over 100 heads for both phases and for 200 random VC mixes.
+     - router_level (headrun +mixed, runs of eight heads at both relative bank phases, hop 8 for all)
+   * - B4
+     - low
+     - A head that loses its VC decision was to be masked for a cycle after the refusal, so it lost three
+       cycles where it lost two before.
+     - The failed head is shown again in the refusal cycle, so it is picked in that cycle and loses two.
+     - alloc (refusal cases check the cycle in which the failed head crosses)
+   * - B5
+     - medium
+     - The allocator assertions on the offered head's ready bit and age compared the pick with the switch
+       candidate, which differs from the VC candidate behind a drawn head, and would fail on correct picks.
+     - The assertions read the candidate that the pick saw, and the switch pick selects the picked head
+       from its own copy of the candidates.
+     - alloc, input_port, router_smoke and router_level with assertions on
+
 Routing operating point
 -----------------------
 

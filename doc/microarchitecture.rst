@@ -53,6 +53,10 @@ Cycle  Stage             Work
 9      link out          transmit register (cj_output_port)
 =====  ================  ======================================================================================
 
+Heads need no gap between them. An input offers a head of a VC in the cycle after the head in front of it,
+so a run of one-flit heads arriving one per cycle keeps this hop for every head, and an input forwards up to
+one flit per cycle whatever the packet lengths and VCs.
+
 Body flits need no allocation. Once its head has the switch, a packet's input sends the rest of it on the
 following cycles over the same (row, output) path, ahead of any new head. A body flit not yet received, or
 one that a bank conflict holds back, leaves a cycle's gap and keeps the path. Route computation has two
@@ -154,24 +158,46 @@ Input port and buffer
 
 The input port keeps a shared buffer in cj_bellow_mem, per-VC linked lists through a side array
 (cj_rf_1r1w, holding the next pointer, tail bit and routing fields of each slot) and one free list per bank.
-The flits of each VC alternate banks (the k-th flit of a VC's queue goes to bank k mod 2, or to the other bank
-when that one is full), so reading one VC alternates too. The first four entries of every VC sit in flops
-(cj_input_list), and the first three of them are visible to the port, so the next packet of a VC can be
-allocated while its predecessor's last flits are still leaving.
+The flits of each VC alternate banks, so reading one VC alternates too. The exception is a cycle in which the
+bellow will hold a write in the next cycle (see `Bellow`_). The arriving flit then goes to the other bank,
+and the VC goes on alternating from there. A flit also goes to the other bank when its own bank is full. The
+first five entries of every VC sit in flops (cj_input_list), and the first three of them are visible to the
+port, so the next packets of a VC can be allocated while their predecessor's last flits are still leaving.
+Five are needed because a re-evaluated head leaves a cycle later than others, and in a run of such heads the
+fifth arrives before the first has left.
 
-Toward the allocators the port shows one candidate per VC (``cand_o``). It is the VC's next head that has not
-been granted by the switch, with its length, its output port (the head's lookahead), its output VC (input VC
-+ 1 on a global port), an age rank, its bank, and whether VC allocation has granted it (``allocated``). The
-flag is set by ``va_grant_i`` and cleared when the switch grants the head, so both in one cycle leave it clear.
+Toward the allocators the port shows four heads per VC (cj_input_cand). Each carries its length, its output
+port (the head's lookahead), its output VC (input VC + 1 on a global port), an age rank, its bank and an
+``allocated`` flag:
+
+=================  ====================================================  ===============================
+Output             Head                                                  ``allocated``
+=================  ====================================================  ===============================
+``cand_o[v]``      first head not yet granted by the switch              at least one head has drawn
+``next_o[v]``      the head behind it                                    at least two heads have drawn
+``va_cand_o[v]``   the first two heads after the committed ones          never
+=================  ====================================================  ===============================
+
+Two counts per VC keep the place. ``committed`` counts the heads, from the switch candidate on, that were
+offered live to VC allocation (``va_offer_i``) and have not left, and ``drawn`` counts the first of them
+whose VC grant came back (``va_grant_i``). Both go down when the switch grants a head of the VC. Heads draw
+in queue order, so ``drawn`` never passes ``committed``, and both fit in two bits because every committed
+head lies within the three visible entries. When a live offer is not granted, VC allocation reports it in
+the next cycle (``va_refuse_i``). The port then sets ``committed`` back to ``drawn``, and in that same cycle
+it already shows the failed head in ``va_cand_o[v][0]``, so the head is offered again at once.
+
+``head_ports_o`` names the output of every visible head, which keeps those outputs awake while their heads
+wait between offer and grant.
 
 A switch grant (``sa_grant_i``) always takes the front flit of its VC. When it takes a head of two or three
 flits, the port opens its send state for that VC and counts the flits still to leave, and the state closes
 when the tail is granted. ``send_o`` carries that registered state together with the front flit of the VC in
 send (present, tail and bank), and the switch allocator grants the body flits from it. A filler flit counts
-as present. For the VC in send the candidate is the entry behind the flits still to leave, at window
+as present. For the VC in send the switch candidate is the entry behind the flits still to leave, at window
 position 1 or 2. For example, VC 2 holds a 3-flit packet A and a 1-flit packet B, and A's head is granted in
 cycle t. In cycle t + 1 ``send_o`` shows A's first body flit and ``cand_o[2]`` shows B at position 2, so B can
-win VC allocation while A's body and tail leave, and B's head can follow A's tail in the next cycle. A head
+win VC allocation while A's body and tail leave, and B's head can follow A's tail in the next cycle. B was
+already offered to VC allocation in cycle t if it was visible then, behind A in ``va_cand_o[2]``. A head
 that still waits in the linked list shows up once it has been fetched into the window, a few cycles later.
 
 When a head leaves, the port rewrites its lookahead with the port at the next router, its VC sideband with
@@ -225,8 +251,14 @@ It asserts avoid for bank 0, so the allocator grants VC B, whose front flit is i
 flit. In cycle 5 the bellow can't drain because A4 reads bank 0, but w5 goes straight to bank 1. Each write
 that waits in the bellow pulses ``conflict_o``, which feeds ``BELLOW_CONFLICTS``.
 
-Each bank holds half the buffer, 256 flits on ports 23 to 30 and 32 on the others. A flit goes to the other
-bank only when its own bank is full, so the alternation is broken only when the buffer is nearly full.
+Each bank holds half the buffer, 256 flits on ports 23 to 30 and 32 on the others.
+
+The receive stage also steers by the bellow. While the bellow will hold a write in the next cycle, the
+arriving flit goes to the other bank if that bank has a free slot, so avoid is raised only when one bank is
+full. Without this, two VCs whose heads arrive alternately each alternate their own banks, which gives the
+buffer the bank pattern 0, 0, 1, 1. At an 8-cycle hop each read then meets a write of its own bank, the
+bellow fills on every second cycle and cannot drain, and every fourth head lost a cycle to avoid. One VC
+streaming alone alternates anyway, and the steering never changes its banks.
 
 Route computation
 -----------------
@@ -304,11 +336,20 @@ every pick is registered. No output VC is owned by a packet, so several packets 
 crossbar at once, and a head waits only for credits, never for another packet to finish with its VC.
 
 VC allocation (cycles 3 and 4)
-   In the input pick each input offers one head, chosen among VCs whose candidate has not drawn credits yet,
-   is not already under decision and whose output VC is ready, oldest first with round robin among equals.
-   In the output pick each output port grants the oldest offer naming it whose output VC is still ready. The
-   grant draws the packet's credits in the same cycle (``draw_o``, one-hot, with the length) and is
-   registered toward the input port and the switch allocator (``va_grant_o``).
+   In the input pick each input offers one head, chosen among VCs whose VC candidate has its output VC
+   ready, oldest first with round robin among equals. A VC whose head sits in the offer register is seen
+   through ``va_cand_o[v][1]``, the head behind it, because the port counts the head under decision only at
+   the end of that cycle. In the output pick each output port grants the oldest offer naming it whose output
+   VC is still ready. The grant draws the packet's credits in the same cycle (``draw_o``, one-hot, with the
+   length) and is registered toward the input port and the switch allocator (``va_grant_o``).
+
+   An offer picked behind the head in the offer register is a follower. It is refused, and takes no part in
+   the output pick, when the decision in front of it was not granted, so a head never draws before an earlier
+   head of its VC. Every live offer that is not granted is reported in the next cycle (``va_refuse_o``), and
+   in that cycle the pick reads ``va_cand_o[v][0]`` again, which the port has already rolled back to the
+   failed head. For example, heads H3 and H4 of VC 0 are picked in cycles 5 and 6. H3 loses its output in
+   cycle 6, so H4 is refused in cycle 7, H3 is picked again in cycle 7 and H4 follows it in cycle 8. A failed
+   head loses two cycles, as it would if it had no follower.
 
 Switch allocation (two cycles)
    An input that is sending a packet sends its next flit whenever that flit is present and its bank is not
@@ -323,8 +364,9 @@ Switch allocation (two cycles)
 An input offers only heads whose output VC is ready, so a request waiting for credits never hides a
 response behind it at the input stage (the case of the design review where two terminal inputs hold requests
 for full target tables in front of the responses that would free them). The router folds the registered VC
-grant into the head's allocated flag toward the switch allocator, so a granted head that lost its speculative
-chance is picked as a normal request in the next cycle.
+grant into the allocated flags toward the switch allocator, so a granted head that lost its speculative
+chance is picked as a normal request in the next cycle. The grant belongs to the switch candidate, or to the
+head behind it when the candidate has drawn already.
 
 The bank-avoid flags of the input ports depend on the flit on the receive pins, so they are the last inputs
 of the switch grant to settle. The row arbitration is worked out from the registered picks first, and the
@@ -334,7 +376,9 @@ grant of each (row, output) is formed in parallel from the same row win and that
 
 The tail and the next head of an input go on consecutive cycles. The head's pick is made while the tail is
 still being sent, and the final grant only checks that the input has closed its packet, which it learns from
-a register.
+a register. Heads of one VC also go on consecutive cycles. The switch input pick is made in two copies, and
+the copy used when the current pick is granted sees ``next_o`` for that VC, so the head behind a granted
+one-flit head is picked in the same cycle, speculatively if its VC decision runs then.
 
 The VC output pick keeps the age rank of each offer as a thermometer code, set up in the input pick. Bit l
 is set when the rank is above l. A head is oldest at its output when no other request there has a bit set

@@ -11,13 +11,14 @@ module cj_syn_alloc #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input cj_pkg::vc_cand_t [NumPorts-1:0][NumVcs-1:0] cand_i,
+    input cj_pkg::vc_cand_t [NumPorts-1:0][NumVcs-1:0][1:0] cand_i,
     input cj_pkg::link_state_e [NumPorts-1:0] state_i,
     input logic [NumPorts-1:0][CountWidth-1:0] depth_i,
     input logic [NumPorts-1:0][1:0][CountWidth-1:0] class_cap_i,
     input cj_pkg::credit_t [NumPorts-1:0] credit_i,
     output cj_pkg::in_grant_t [NumPorts-1:0] va_offer_o,
     output cj_pkg::in_grant_t [NumPorts-1:0] va_grant_o,
+    output cj_pkg::in_grant_t [NumPorts-1:0] va_refuse_o,
     output logic [NumPorts-1:0] request_port_o,
     output logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] used_o,
     output logic [NumPorts-1:0] idle_o
@@ -55,6 +56,7 @@ module cj_syn_alloc #(
       .ready_i       (ready),
       .va_offer_o    (va_offer_o),
       .va_grant_o    (va_grant_o),
+      .va_refuse_o   (va_refuse_o),
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),

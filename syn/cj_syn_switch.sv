@@ -26,6 +26,8 @@ module cj_syn_switch #(
     input cj_pkg::ugal_table_t reeval_i,
     input logic [NumPorts-1:0] port_down_i,
     input cj_pkg::vc_cand_t [NumPorts-1:0][NumVcs-1:0] cand_i,
+    input cj_pkg::vc_cand_t [NumPorts-1:0][NumVcs-1:0] next_i,
+    input cj_pkg::vc_cand_t [NumPorts-1:0][NumVcs-1:0][1:0] va_cand_i,
     input cj_pkg::send_t [NumPorts-1:0] send_i,
     input logic [NumPorts-1:0] avoid_valid_i,
     input logic [NumPorts-1:0] avoid_bank_i,
@@ -50,17 +52,19 @@ module cj_syn_switch #(
   localparam int unsigned Row = FirstPort / RowPorts;
 
   // Flops standing in for the rest of the router
-  logic        [StampWidth-1:0]               time_q;
-  ugal_table_t                                reeval_q;
-  logic        [  NumPorts-1:0]               port_down_q;
-  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0] cand_q;
-  send_t       [  NumPorts-1:0]               send_q;
-  logic        [  NumPorts-1:0]               avoid_valid_q;
-  logic        [  NumPorts-1:0]               avoid_bank_q;
-  logic        [  NumPorts-1:0][NumPorts-1:0] rx_head_ports_q;
-  logic        [  NumPorts-1:0][  NumVcs-1:0] ready_q;
-  logic        [   NumRows-1:0][NumPorts-1:0] col_free_q;
-  flit_t       [  NumPorts-1:0]               row_flit_q;
+  logic        [StampWidth-1:0]                    time_q;
+  ugal_table_t                                     reeval_q;
+  logic        [  NumPorts-1:0]                    port_down_q;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0]      cand_q;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0]      next_q;
+  vc_cand_t    [  NumPorts-1:0][  NumVcs-1:0][1:0] va_cand_q;
+  send_t       [  NumPorts-1:0]                    send_q;
+  logic        [  NumPorts-1:0]                    avoid_valid_q;
+  logic        [  NumPorts-1:0]                    avoid_bank_q;
+  logic        [  NumPorts-1:0][NumPorts-1:0]      rx_head_ports_q;
+  logic        [  NumPorts-1:0][  NumVcs-1:0]      ready_q;
+  logic        [   NumRows-1:0][NumPorts-1:0]      col_free_q;
+  flit_t       [  NumPorts-1:0]                    row_flit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,6 +72,8 @@ module cj_syn_switch #(
       reeval_q        <= '0;
       port_down_q     <= '0;
       cand_q          <= '0;
+      next_q          <= '0;
+      va_cand_q       <= '0;
       send_q          <= '0;
       avoid_valid_q   <= '0;
       avoid_bank_q    <= '0;
@@ -80,6 +86,8 @@ module cj_syn_switch #(
       reeval_q        <= reeval_i;
       port_down_q     <= port_down_i;
       cand_q          <= cand_i;
+      next_q          <= next_i;
+      va_cand_q       <= va_cand_i;
       send_q          <= send_i;
       avoid_valid_q   <= avoid_valid_i;
       avoid_bank_q    <= avoid_bank_i;
@@ -91,39 +99,48 @@ module cj_syn_switch #(
   end
 
   // Router signals, real for the row and the output, flops elsewhere
-  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] cand;
-  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0] sa_cand;
-  send_t       [NumPorts-1:0]               send;
-  logic        [NumPorts-1:0]               avoid_valid;
-  logic        [NumPorts-1:0]               avoid_bank;
-  logic        [NumPorts-1:0][NumPorts-1:0] rx_head_ports;
-  logic        [NumPorts-1:0][  NumVcs-1:0] ready;
-  logic        [ NumRows-1:0][NumPorts-1:0] col_free;
-  flit_t       [NumPorts-1:0]               row_flit;
-  in_grant_t   [NumPorts-1:0]               va_offer;
-  in_grant_t   [NumPorts-1:0]               va_grant;
-  in_grant_t   [NumPorts-1:0]               sa_grant;
-  xbar_grant_t [ NumRows-1:0][NumPorts-1:0] xbar_grant;
-  logic        [NumPorts-1:0][  NumVcs-1:0] draw;
-  logic        [NumPorts-1:0][         1:0] draw_length;
-  logic        [NumPorts-1:0]               draw_valid;
-  logic        [NumPorts-1:0]               request_port;
-  logic        [NumPorts-1:0]               alloc_clk;
-  logic        [NumPorts-1:0]               va_active;
-  logic        [NumPorts-1:0]               sa_active;
-  logic        [ NumRows-1:0]               column_free;
-  logic        [  NumVcs-1:0]               output_ready;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0]      cand;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0]      sa_cand;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0]      next;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0]      sa_next;
+  vc_cand_t    [NumPorts-1:0][  NumVcs-1:0][1:0] va_cand;
+  in_grant_t   [NumPorts-1:0]                    va_refuse;
+  send_t       [NumPorts-1:0]                    send;
+  logic        [NumPorts-1:0]                    avoid_valid;
+  logic        [NumPorts-1:0]                    avoid_bank;
+  logic        [NumPorts-1:0][NumPorts-1:0]      rx_head_ports;
+  logic        [NumPorts-1:0][  NumVcs-1:0]      ready;
+  logic        [ NumRows-1:0][NumPorts-1:0]      col_free;
+  flit_t       [NumPorts-1:0]                    row_flit;
+  in_grant_t   [NumPorts-1:0]                    va_offer;
+  in_grant_t   [NumPorts-1:0]                    va_grant;
+  in_grant_t   [NumPorts-1:0]                    sa_grant;
+  xbar_grant_t [ NumRows-1:0][NumPorts-1:0]      xbar_grant;
+  logic        [NumPorts-1:0][  NumVcs-1:0]      draw;
+  logic        [NumPorts-1:0][         1:0]      draw_length;
+  logic        [NumPorts-1:0]                    draw_valid;
+  logic        [NumPorts-1:0]                    request_port;
+  logic        [NumPorts-1:0]                    alloc_clk;
+  logic        [NumPorts-1:0]                    va_active;
+  logic        [NumPorts-1:0]                    sa_active;
+  logic        [ NumRows-1:0]                    column_free;
+  logic        [  NumVcs-1:0]                    output_ready;
 
-  vc_cand_t    [RowPorts-1:0][  NumVcs-1:0] port_cand;
-  send_t       [RowPorts-1:0]               port_send;
-  logic        [RowPorts-1:0]               port_avoid_valid;
-  logic        [RowPorts-1:0]               port_avoid_bank;
-  logic        [RowPorts-1:0][NumPorts-1:0] port_head_ports;
-  flit_t       [RowPorts-1:0]               port_flit;
-  logic        [RowPorts-1:0]               input_active;
+  vc_cand_t    [RowPorts-1:0][  NumVcs-1:0]      port_cand;
+  vc_cand_t    [RowPorts-1:0][  NumVcs-1:0]      port_next;
+  logic        [RowPorts-1:0][NumPorts-1:0]      port_buffered;
+  vc_cand_t    [RowPorts-1:0][  NumVcs-1:0][1:0] port_va_cand;
+  send_t       [RowPorts-1:0]                    port_send;
+  logic        [RowPorts-1:0]                    port_avoid_valid;
+  logic        [RowPorts-1:0]                    port_avoid_bank;
+  logic        [RowPorts-1:0][NumPorts-1:0]      port_head_ports;
+  flit_t       [RowPorts-1:0]                    port_flit;
+  logic        [RowPorts-1:0]                    input_active;
 
   always_comb begin
     cand          = cand_q;
+    next          = next_q;
+    va_cand       = va_cand_q;
     send          = send_q;
     avoid_valid   = avoid_valid_q;
     avoid_bank    = avoid_bank_q;
@@ -133,6 +150,8 @@ module cj_syn_switch #(
     row_flit      = row_flit_q;
     for (int k = 0; k < RowPorts; k++) begin
       cand[FirstPort+k]          = port_cand[k];
+      next[FirstPort+k]          = port_next[k];
+      va_cand[FirstPort+k]       = port_va_cand[k];
       send[FirstPort+k]          = port_send[k];
       avoid_valid[FirstPort+k]   = port_avoid_valid[k];
       avoid_bank[FirstPort+k]    = port_avoid_bank[k];
@@ -169,6 +188,11 @@ module cj_syn_switch #(
         .rx_flit_i      (rx_flit_i[k]),
         .rx_credit_o    (rx_credit_o[k]),
         .cand_o         (port_cand[k]),
+        .next_o         (port_next[k]),
+        .va_cand_o      (port_va_cand[k]),
+        .head_ports_o   (port_buffered[k]),
+        .va_offer_i     (va_offer[FirstPort+k]),
+        .va_refuse_i    (va_refuse[FirstPort+k]),
         .send_o         (port_send[k]),
         .avoid_valid_o  (port_avoid_valid[k]),
         .avoid_bank_o   (port_avoid_bank[k]),
@@ -200,10 +224,11 @@ module cj_syn_switch #(
   ) u_vc_alloc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cand_i        (cand),
+      .cand_i        (va_cand),
       .ready_i       (ready),
       .va_offer_o    (va_offer),
       .va_grant_o    (va_grant),
+      .va_refuse_o   (va_refuse),
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),
@@ -214,9 +239,14 @@ module cj_syn_switch #(
 
   always_comb begin
     sa_cand = cand;
+    sa_next = next;
     for (int i = 0; i < NumPorts; i++) begin
       if (va_grant[i].valid) begin
-        sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+        if (!cand[i][va_grant[i].vc].allocated) begin
+          sa_cand[i][va_grant[i].vc].allocated = 1'b1;
+        end else begin
+          sa_next[i][va_grant[i].vc].allocated = 1'b1;
+        end
       end
     end
   end
@@ -227,6 +257,7 @@ module cj_syn_switch #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cand_i        (sa_cand),
+      .next_i        (sa_next),
       .send_i        (send),
       .avoid_valid_i (avoid_valid),
       .avoid_bank_i  (avoid_bank),
@@ -339,6 +370,9 @@ module cj_syn_switch #(
     head_waiting = 1'b0;
     for (int i = 0; i < NumPorts; i++) begin
       head_waiting = head_waiting | rx_head_ports[i][Output];
+    end
+    for (int k = 0; k < RowPorts; k++) begin
+      head_waiting = head_waiting | port_buffered[k][Output];
     end
   end
 

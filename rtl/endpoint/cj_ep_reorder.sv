@@ -143,7 +143,10 @@ module cj_ep_reorder #(
         /* verilator lint_off PINCONNECTEMPTY */  // bellow conflicts are counted in the router only
         .conflict_o     (),
         // The bellow's pending write matters only to a clock gate around the memory
-        .busy_o         ()
+        .busy_o         (),
+        // The reorder buffer writes each word to a fixed bank, so it has no bank to choose
+        .next_valid_o   (),
+        .next_bank_o    ()
         /* verilator lint_on PINCONNECTEMPTY */
     );
   end

@@ -17,7 +17,8 @@ module input_env #(
 
   // Entries a VC holds in flops before its flits go to the linked list. While a VC has
   // spilled, its candidate may show up later than the model's, never earlier.
-  localparam int Window = 4;
+  localparam int Window = 5;
+  localparam int Visible = 3;
   localparam int LagBound = 40;
 
   logic                         rst_n;
@@ -28,6 +29,11 @@ module input_env #(
   credit_t                      rx_credit;
   logic        [  NumPorts-1:0] port_down;
   vc_cand_t    [    NumVcs-1:0] cand;
+  vc_cand_t    [    NumVcs-1:0] next;
+  vc_cand_t    [    NumVcs-1:0][1:0] va_cand;
+  logic        [  NumPorts-1:0] head_ports;
+  in_grant_t                    va_offer;
+  in_grant_t                    va_refuse;
   send_t                        send;
   logic                         avoid_valid;
   logic                         avoid_bank;
@@ -52,6 +58,11 @@ module input_env #(
       .rx_credit_o    (rx_credit),
       .port_down_i    (port_down),
       .cand_o         (cand),
+      .next_o         (next),
+      .va_cand_o      (va_cand),
+      .head_ports_o   (head_ports),
+      .va_offer_i     (va_offer),
+      .va_refuse_i    (va_refuse),
       .send_o         (send),
       .avoid_valid_o  (avoid_valid),
       .avoid_bank_o   (avoid_bank),
@@ -91,7 +102,13 @@ module input_env #(
   cj_route_model                 model;
   flit_rec_t                     queue             [NumVcs] [$];
   out_rec_t                      outputs           [     $];
-  bit                            allocated         [NumVcs];
+  int                            committed         [NumVcs];
+  int                            drawn             [NumVcs];
+  bit                            decision_valid;
+  bit                            decision_grant;
+  int                            decision_vc;
+  int unsigned                   refusals;
+  int unsigned                   deep_commits;
   bit                            spilled           [NumVcs];
   int unsigned                   next_id;
   int unsigned                   cycle;
@@ -160,8 +177,11 @@ module input_env #(
   bit                            last_drop;
   logic          [PortWidth-1:0] last_port;
 
-  // Candidate identity shown last cycle, and the cycle of the last tail per VC
+  // Head identities shown last cycle (switch candidate, the head behind it, and the two VC
+  // allocation candidates), and the cycle of the last tail per VC
   longint                        shown_id          [NumVcs];
+  longint                        shown_next_id     [NumVcs];
+  longint                        shown_va_id       [NumVcs] [2];
   int                            lag               [NumVcs];
   int unsigned                   tail_cycle        [NumVcs];
   int unsigned                   pop_log           [     $];
@@ -386,10 +406,31 @@ module input_env #(
     return queue[vc].size() > position && queue[vc][position].pins + 2 <= cycle;
   endfunction
 
+  // Window position of the k-th head from the switch candidate, or -1 when it or a head in
+  // front of it is not shown. The port shows the first three window entries.
+  function automatic int head_position(int vc, int k);
+    int position;
+    position = cand_position(vc);
+    for (int j = 0; j <= k; j++) begin
+      if (position >= Visible || !visible(vc, position) || !queue[vc][position].head) return -1;
+      if (j < k) position += queue[vc][position].length;
+    end
+    return position;
+  endfunction
+
+  // Heads offered so far. In a refusal cycle the port already shows the rolled-back position.
+  function automatic int offered(int vc);
+    return (va_refuse.valid && int'(va_refuse.vc) == vc) ? drawn[vc] : committed[vc];
+  endfunction
+
   task automatic reset_model();
     for (int v = 0; v < NumVcs; v++) begin
       queue[v].delete();
-      allocated[v] = 0;
+      committed[v] = 0;
+      drawn[v] = 0;
+      shown_next_id[v] = -1;
+      shown_va_id[v][0] = -1;
+      shown_va_id[v][1] = -1;
       spilled[v] = 0;
       rx_left[v] = 0;
       rx_dropping[v] = 0;
@@ -402,6 +443,7 @@ module input_env #(
       tail_cycle[v] = 0;
     end
     outputs.delete();
+    decision_valid = 0;
     send_active = 0;
     open_vc = -1;
     open_left = 0;
@@ -428,6 +470,8 @@ module input_env #(
         rx_flit = '0;
         va_grant = '0;
         sa_grant = '0;
+        va_offer = '0;
+        va_refuse = '0;
         port_down = '0;
         down_next = '0;
         link_up = link_next;
@@ -511,48 +555,58 @@ module input_env #(
     if (flit_budget > 0) flit_budget--;
   endfunction
 
-  // Compare the candidate of one VC with the model
-  task automatic check_cand(int vc);
+  // Compare one shown head with the model's k-th head from the switch candidate
+  task automatic check_head(int vc, int k, vc_cand_t shown, bit allocated, string what);
     int        position;
     bit        ready;
     flit_rec_t rec;
-    position = cand_position(vc);
-    ready = visible(vc, position);
+    position = head_position(vc, k);
+    ready = position >= 0;
     if (ready) rec = queue[vc][position];
     if (!spilled[vc]) begin
-      check(cand[vc].valid == ready, $sformatf(
-            "VC %0d candidate valid %0d, model %0d at position %0d",
-            vc,
-            cand[vc].valid,
-            ready,
-            position
-            ));
+      check(shown.valid == ready, $sformatf(
+            "VC %0d %s valid %0d, model %0d (head %0d)", vc, what, shown.valid, ready, k));
     end else begin
-      check(!cand[vc].valid || ready, $sformatf(
-            "VC %0d candidate valid before its head is visible (position %0d)", vc, position));
-      lag[vc] = (ready && !cand[vc].valid) ? lag[vc] + 1 : 0;
-      check(lag[vc] <= LagBound, $sformatf("VC %0d candidate late by %0d cycles", vc, lag[vc]));
+      check(!shown.valid || ready, $sformatf("VC %0d %s valid before its head is visible", vc, what));
     end
-    if (cand[vc].valid && ready) begin
-      check(rec.head, $sformatf("VC %0d model candidate is not a head", vc));
+    if (shown.valid && ready) begin
       check(
-          int'(cand[vc].length) == rec.length && int'(cand[vc].port) == rec.port
-            && int'(cand[vc].out_vc) == vc + int'(rec.up) && int'(cand[vc].rank) == rec.rank,
+          int'(shown.length) == rec.length && int'(shown.port) == rec.port
+            && int'(shown.out_vc) == vc + int'(rec.up) && int'(shown.rank) == rec.rank,
           $sformatf(
-          "VC %0d candidate length %0d port %0d out_vc %0d rank %0d, model %0d %0d %0d %0d",
+          "VC %0d %s length %0d port %0d out_vc %0d rank %0d, model %0d %0d %0d %0d",
           vc,
-          cand[vc].length,
-          cand[vc].port,
-          cand[vc].out_vc,
-          cand[vc].rank,
+          what,
+          shown.length,
+          shown.port,
+          shown.out_vc,
+          shown.rank,
           rec.length,
           rec.port,
           vc + int'(rec.up),
           rec.rank
           ));
-      check(cand[vc].allocated == allocated[vc], $sformatf(
-            "VC %0d allocated %0d, model %0d", vc, cand[vc].allocated, allocated[vc]));
+      check(shown.allocated == allocated, $sformatf(
+            "VC %0d %s allocated %0d, model %0d", vc, what, shown.allocated, allocated));
     end
+  endtask
+
+  // Every head the port shows for one VC
+  task automatic check_cand(int vc);
+    bit ready;
+    ready = head_position(vc, 0) >= 0;
+    if (spilled[vc]) begin
+      lag[vc] = (ready && !cand[vc].valid) ? lag[vc] + 1 : 0;
+      check(lag[vc] <= LagBound, $sformatf("VC %0d candidate late by %0d cycles", vc, lag[vc]));
+    end
+    check(committed[vc] >= drawn[vc] && drawn[vc] >= 0,
+          $sformatf("VC %0d model counts %0d committed %0d drawn", vc, committed[vc], drawn[vc]));
+    check_head(vc, 0, cand[vc], drawn[vc] >= 1, "candidate");
+    check_head(vc, 1, next[vc], drawn[vc] >= 2, "next head");
+    check_head(vc, offered(vc), va_cand[vc][0], 1'b0, "first VC candidate");
+    check_head(vc, offered(vc) + 1, va_cand[vc][1], 1'b0, "second VC candidate");
+    if (!va_cand[vc][0].valid)
+      check(!va_cand[vc][1].valid, $sformatf("VC %0d second VC candidate without a first", vc));
   endtask
 
   // Compare the send state with the model
@@ -585,7 +639,8 @@ module input_env #(
     pop_log.push_back(cycle);
     if (!rec.flit.filler) creditable[vc]++;
     if (rec.flit.head) begin
-      allocated[vc] = 0;
+      drawn[vc]--;
+      committed[vc]--;
       if (tail_cycle[vc] + 1 == cycle && cycle > 1) back_to_back++;
       if (rec.flit.length > 1) begin
         send_active = 1;
@@ -605,12 +660,28 @@ module input_env #(
   // One clock cycle: check outputs, drive the link, then act as the allocator
   task automatic step();
     int    candidates[$];
-    int    va_vc;
+    int    offer_vc;
     int    sa_vc;
+    bit    granted_now [NumVcs];
     flit_t want;
 
     cycle++;
     time_now  = StampWidth'(cycle);
+
+    // Outcome of last cycle's VC decision: a grant, or a refusal that rolls the port back
+    va_grant  = '0;
+    va_refuse = '0;
+    if (decision_valid) begin
+      if (decision_grant) begin
+        va_grant.valid = 1;
+        va_grant.vc = VcWidth'(decision_vc);
+      end else begin
+        va_refuse.valid = 1;
+        va_refuse.vc = VcWidth'(decision_vc);
+        refusals++;
+      end
+    end
+    decision_valid = 0;
 
     // Down ports change between cycles, as the router's guard registers them
     port_down = down_next;
@@ -707,22 +778,28 @@ module input_env #(
       last_port  = PortWidth'(rx_port[rx_flit.vc]);
     end
 
-    // Allocator stand-in. Both allocators register their input pick, so a head goes only
-    // once the same candidate was shown in the cycle before.
-    va_grant = '0;
+    // Allocator stand-in. Both allocators register their input pick, so a head is offered
+    // or goes only once it was shown in the cycle before. A live offer takes the first VC
+    // candidate, never on a VC refused now, and its decision is reported in the next cycle.
     sa_grant = '0;
-    va_vc = -1;
+    va_offer = '0;
+    offer_vc = -1;
     sa_vc = -1;
     for (int v = 0; v < NumVcs; v++) begin
-      if (cand[v].valid && !cand[v].allocated && !stalled[v] && shown_before(v))
+      if (va_cand[v][0].valid && !stalled[v] && shown_va_before(v)
+          && !(va_refuse.valid && int'(va_refuse.vc) == v))
         candidates.push_back(v);
     end
     if (candidates.size() > 0 && $urandom_range(99) < va_percent) begin
-      va_vc = candidates[$urandom_range(candidates.size()-1)];
-      va_grant.valid = 1;
-      va_grant.vc = VcWidth'(va_vc);
+      offer_vc = candidates[$urandom_range(candidates.size()-1)];
+      va_offer.valid = 1;
+      va_offer.vc = VcWidth'(offer_vc);
+      decision_valid = 1;
+      decision_vc = offer_vc;
+      decision_grant = va_percent >= 100 || $urandom_range(99) < 75;
     end
     candidates.delete();
+    for (int v = 0; v < NumVcs; v++) granted_now[v] = va_grant.valid && int'(va_grant.vc) == v;
     if (send_active) begin
       if (send.flit_valid && !(avoid_valid && send.flit_bank == avoid_bank) && $urandom_range(
               99
@@ -731,9 +808,8 @@ module input_env #(
       end
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (cand[v].valid && (cand[v].allocated || v == va_vc) && !stalled[v] && shown_before(
-                v
-            ) && !(avoid_valid && cand[v].bank == avoid_bank)) begin
+        if (cand[v].valid && (drawn[v] >= 1 || granted_now[v]) && !stalled[v] && shown_before(v)
+            && !(avoid_valid && cand[v].bank == avoid_bank)) begin
           candidates.push_back(v);
         end
       end
@@ -747,13 +823,18 @@ module input_env #(
     end
 
     for (int v = 0; v < NumVcs; v++) begin
-      int position;
-      position = cand_position(v);
-      shown_id[v] = (cand[v].valid && queue[v].size() > position) ? longint'(queue[v][position].id)
-          : -1;
+      shown_id[v] = shown_identity(v, 0, cand[v].valid);
+      shown_next_id[v] = shown_identity(v, 1, next[v].valid);
+      for (int k = 0; k < 2; k++) shown_va_id[v][k] = shown_identity(v, offered(v) + k, va_cand[v][k].valid);
     end
 
-    if (va_vc >= 0) allocated[va_vc] = 1;
+    // Counts by the port's rule, then the switch grant
+    for (int v = 0; v < NumVcs; v++) begin
+      if (granted_now[v]) drawn[v]++;
+      if (va_refuse.valid && int'(va_refuse.vc) == v) committed[v] = drawn[v];
+      else if (va_offer.valid && int'(va_offer.vc) == v) committed[v]++;
+      if (committed[v] >= 2) deep_commits++;
+    end
     if (sa_vc >= 0) begin
       check(queue[sa_vc].size() > 0, "grant of an empty VC");
       if (queue[sa_vc].size() > 0) pop(sa_vc);
@@ -765,10 +846,24 @@ module input_env #(
     end
   endtask
 
-  function automatic bit shown_before(int vc);
+  function automatic longint shown_identity(int vc, int k, bit shown);
     int position;
-    position = cand_position(vc);
-    return queue[vc].size() > position && shown_id[vc] == longint'(queue[vc][position].id);
+    position = head_position(vc, k);
+    return (shown && position >= 0) ? longint'(queue[vc][position].id) : -1;
+  endfunction
+
+  // The switch candidate was shown last cycle, as the candidate or as the head behind it
+  function automatic bit shown_before(int vc);
+    longint id;
+    id = shown_identity(vc, 0, 1'b1);
+    return id >= 0 && (shown_id[vc] == id || shown_next_id[vc] == id);
+  endfunction
+
+  // The first VC candidate was shown last cycle in either slot
+  function automatic bit shown_va_before(int vc);
+    longint id;
+    id = shown_identity(vc, offered(vc), 1'b1);
+    return id >= 0 && (shown_va_id[vc][0] == id || shown_va_id[vc][1] == id);
   endfunction
 
   task automatic set_knobs(input int send, input int va, input int sa);
@@ -945,6 +1040,10 @@ module input_env #(
     rx_flit = '0;
     va_grant = '0;
     sa_grant = '0;
+    va_offer = '0;
+    va_refuse = '0;
+    refusals = 0;
+    deep_commits = 0;
     port_down = '0;
     down_next = '0;
     time_now = '0;

@@ -92,6 +92,13 @@ module tb;
            u_global.flits_out, u_global.credits_seen, u_global.drops_seen, u_global.drops_down,
            u_global.fillers_out, u_global.cut_cases, u_global.conflicts, u_global.avoids,
            u_global.back_to_back, failures);
+    $display("refusals %0d/%0d, cycles with two or more heads offered ahead of the switch %0d/%0d",
+             u_local.refusals, u_global.refusals, u_local.deep_commits, u_global.deep_commits);
+    if (u_local.refusals == 0 || u_global.refusals == 0 || u_local.deep_commits == 0
+        || u_global.deep_commits == 0) begin
+      failures++;
+      $display("refusals or heads offered ahead of the switch never exercised");
+    end
     if (failures == 0) $display("TEST PASSED");
     else $error("TEST FAILED (%0d)", failures);
     $finish;
