@@ -25,11 +25,16 @@ input_port       cj_input_port                    per-VC order and packet integr
                                                   disabled and down ports, discard while link is down, filler
                                                   flits, candidate behind an open packet, send state, packets of
                                                   one VC back to back, bank stress with one VC blocked and another
-                                                  streaming
+                                                  streaming, every shown head (switch candidate, the head behind
+                                                  it, both VC candidates) against offered and drawn counts kept
+                                                  by the rule, with refusals
 alloc            cj_vc_alloc, cj_switch_alloc     one grant per output VC and per (row, output), no grant without
                                                   a credit flag in the cycle before, column slot or against avoid,
                                                   held VCs never offered, the row-starvation case of the design
-                                                  review, liveness bound
+                                                  review, liveness bound, draws in queue order per VC, every
+                                                  failed decision refused in the next cycle, six one-flit heads
+                                                  of one VC crossing one per cycle, a refused follower (ready
+                                                  bit falls, older rival wins) and a lost speculative grant
 crossbar         cj_crossbar                      packets of 1 to 3 flits from several rows, with gaps between
                                                   their flits, leave each output whole and in head-grant order with
                                                   no flit between head and tail, idle exactly while the next flit of
@@ -84,6 +89,12 @@ drawn evenly. The links send whenever they hold credits for a whole packet and t
 reported per port and cycle, and every packet is still checked by the scoreboard. The specification gives no
 figure for one router, so the run only reports. A second run (``+vcs=09``) draws packets on VC 0 and VC 3
 only, which is how minimal routing loads each link of the group.
+
+The headrun scenario sends runs of eight one-flit heads, one per cycle on one local input, each for an idle
+output, and every head must reach the transmit pins 8 cycles after its receive cycle. ``+mixed`` alternates
+VC 0 and VC 3 and shifts the bank phase of VC 3 between the four runs, so both relative phases are covered.
+``+prog`` marks the heads for re-evaluation and expects 9 cycles. ``+rate`` streams one-flit packets of VC 0
+from one input to one output and asks for at least 0.95 flits per cycle over 1,000 cycles.
 
 Three scenarios aim at the packet switching itself. In the overlap scenario two inputs of different crossbar
 rows send packets for one output VC at once, so that a whole packet waits in a column buffer behind an open

@@ -348,12 +348,6 @@ module cj_vc_alloc #(
   endclocking
   default disable iff (!rst_ni);
 
-  function automatic logic [NumPorts-1:0] live_of(int unsigned input_index);
-    logic [NumPorts-1:0] live;
-    for (int o = 0; o < NumPorts; o++) live[o] = request[o][input_index];
-    return live;
-  endfunction
-
   for (genvar o = 0; o < NumPorts; o++) begin : g_check_output
     a_one_grant_per_output :
     assert property ($onehot0(grant[o]));
@@ -385,7 +379,7 @@ module cj_vc_alloc #(
     assert property (g_input[i].pick_valid
         |-> ready_i[g_input[i].seen[g_input[i].pick_index].port[PortIndexWidth-1:0]][g_input[i].seen[g_input[i].pick_index].out_vc]);
     a_no_grant_refused :
-    assert property (refused[i] |-> live_of(i) == '0);
+    assert property (refused[i] |-> g_grant[i].live == '0);
     a_follower_after_grant :
     assert property (offer_valid_q[i] && follower_q[i] && !refused[i] |-> grant_valid_q[i]
         && grant_vc_q[i] == offer_vc_q[i]);
