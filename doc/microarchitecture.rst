@@ -1277,8 +1277,11 @@ Signal                    Source                        Sink in the same cycle
 ``avoid_bank_i``          from the receive pins         count, read registers) and crossbar grant
 ``va_grant_i``            VC grant register             switch grant
 ``send_i``                input port packet register    switch grant (body flits)
-``cand_i``                input list window             ``request_port_o``, the busy flag of the output port,
-                                                        its idle timer and its clock gate
+``cand_i``                input list window and the     VC input pick, ``request_port_o``, the busy flag of
+                          offered counts                the output port, its idle timer and its clock gate
+``va_refuse_o``           decision and grant registers  VC candidates of the input port, which roll back in
+                          of cj_vc_alloc                the refusal cycle, and the VC input pick
+``next_i``                input list window             copy 1 of the switch input pick
 ``draw_o``                VC output pick                credit counters and ready bits
 ``draw_valid_o``          VC requests                   output clock gate, link guard count
 ========================  ============================  ===================================================
