@@ -422,8 +422,8 @@ so the age covers the buffer, the allocators, the crossbar and any wait in a col
 A head that waited too long in its input VC arrives already marked with age 65,535 (see `Request ages`_).
 
 The port is busy while a packet is committed to it and not yet sent, a flit for it is in the crossbar or the
-transmit register, an allocation candidate names it (including a head waiting for credits), or a receive
-register holds a head for it. After ``IDLE_TIME``
+transmit register, a head visible in an input window names it (including a head waiting for credits), or a
+receive register holds a head for it. After ``IDLE_TIME``
 cycles without being busy it raises ``sleep_req``. Any busy cycle drops the request at once, and the packet
 is allocated and moved into the column buffers while the link wakes. The timer stays clear until request and
 acknowledge are both low again. ``ready_o`` toward the crossbar is high only with the link up and both
