@@ -187,7 +187,8 @@ the next cycle (``va_refuse_i``). The port then sets ``committed`` back to ``dra
 it already shows the failed head in ``va_cand_o[v][0]``, so the head is offered again at once.
 
 ``head_ports_o`` names the output of every visible head, which keeps those outputs awake while their heads
-wait between offer and grant.
+wait between offer and grant. ``request_port_o`` of VC allocation names only the first VC candidate of each
+VC, because its OR over every input runs into the idle timers in the same cycle.
 
 A switch grant (``sa_grant_i``) always takes the front flit of its VC. When it takes a head of two or three
 flits, the port opens its send state for that VC and counts the flits still to leave, and the state closes

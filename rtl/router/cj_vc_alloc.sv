@@ -328,15 +328,14 @@ module cj_vc_alloc #(
         || decided_q[p] || request[p] != '0;
   end
 
-  // Output named by any candidate
+  // Output named by the first candidate of any VC. The heads behind it keep their outputs awake
+  // through the input ports' own head flags, so they stay out of this wide OR.
   for (genvar o = 0; o < NumPorts; o++) begin : g_request_port
-    logic [NumPorts-1:0][NumVcs-1:0][1:0] names;
+    logic [NumPorts-1:0][NumVcs-1:0] names;
 
     for (genvar i = 0; i < NumPorts; i++) begin : g_input
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        for (genvar k = 0; k < 2; k++) begin : g_slot
-          assign names[i][v][k] = cand_i[i][v][k].valid && cand_i[i][v][k].port == PortWidth'(o);
-        end
+        assign names[i][v] = cand_i[i][v][0].valid && cand_i[i][v][0].port == PortWidth'(o);
       end
     end
 

@@ -446,9 +446,7 @@ module alloc_env #(
       named = 0;
       for (int i = 0; i < NumPorts; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          for (int k = 0; k < 2; k++)
-            if (shown_at(i, v, offered(i, v) + k) && head_at(i, v, offered(i, v) + k).port == o)
-              named = 1;
+          if (shown_at(i, v, offered(i, v)) && head_at(i, v, offered(i, v)).port == o) named = 1;
         end
       end
       if (request_port[o] !== named)
