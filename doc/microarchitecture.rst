@@ -1346,6 +1346,14 @@ to +355 ps.
 ``request_port_o`` misses its unit budget but has more than a nanosecond to spare between the input lists
 and the idle timer, so it was left as it is.
 
+Offering the heads of a VC one per cycle added three paths, timed in ``cj_syn_switch`` with the row's real
+input ports. The VC candidates now pass the offered counts and a select by the refusal on their way into the
+offer registers, which meet with +308 ps. The counts themselves, which take the late switch grant, meet with
++271 ps, and the switch input pick with its second copy of the candidates meets with +266 ps from the receive
+pins. None of the 69,188 endpoints of that run fails, and the worst is +67 ps on the credit manager's pool
+counts. In ``cj_syn_alloc`` the OR behind ``request_port_o`` first took both VC candidates of every input and
+failed by 177 ps as a pass-through of the slice, so it now takes the first candidate only.
+
 The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
 SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at
 ``active_o`` plus the OR and the gate's setup, because the earlier slice had no gates. The worst flop of the
