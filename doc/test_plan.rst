@@ -98,6 +98,40 @@ checks the port, VC and rewritten head, the hop latency (10 cycles, or the wake 
 port) and the diversion events, and it ends with runs of back-to-back heads. Random runs with marked heads
 accept the minimal port or any eligible global port.
 
+The heads and stream scenarios check that an input keeps up with its link. The testbench router has only two
+global ports, so we feed local port 2 and use ports 5 and 6 (global) and 3 and 4 (local) as the four outputs.
+Every packet is a minimal one for another group, which is how a local input of the second router of a path
+sees its traffic, and all four outputs are awake and idle with their credits home when a run starts. The
+links have no cable delay and return every credit in the cycle after the flit, and the scoreboard checks the
+data, port and order of every packet as in the other scenarios.
+
+A round of the heads scenario sends six one-flit heads on consecutive cycles. The heads name the four
+outputs in a random order, and the fifth and sixth reuse the first two, which are idle again by the time
+those heads need them. The VCs of ``+vcs`` are taken in turn. Each head must be on the transmit pins exactly
+8 cycles after its own receive cycle, the zero-load hop of the specification, or 9 when the run is marked
+for re-evaluation. A round that misses prints the cycles seen. The stream scenario sends one-flit or
+three-flit packets from port 2 to port 5 for as long as the window lasts and counts the flits on the
+transmit pins over 1,200 cycles after 300 of warm-up.
+
+==============================================  ============================================================
+Run                                             Stimulus and checks
+==============================================  ============================================================
+``heads +vcs=01``                               four rounds of read requests on VC 0, none marked, each head
+                                                8 cycles after its receive cycle
+``heads +vcs=09``                               the same with read requests on VC 0 and write responses on
+                                                VC 3 alternating
+``heads +vcs=01 +progressive``                  read requests marked progressive from this group, at the
+                                                operating point (threshold 32, penalty 32). Every head must
+                                                be re-evaluated and kept on its minimal port, because no
+                                                output holds a flit, and each must leave 9 cycles after its
+                                                receive cycle
+``stream +length=1 +vcs=01 +min_rate=95``       one-flit read requests on VC 0 at no less than 0.95 flits
+                                                per cycle
+``stream +length=3 +vcs=01``                    three-flit write requests on VC 0, rate reported only
+``stream +length=1 +vcs=03``                    one-flit read requests on VCs 0 and 1 in turn (VC 2 cannot
+                                                leave on a global port), rate reported only
+==============================================  ============================================================
+
 group_level also runs a quiet scenario. After mixed traffic has stopped, every credit is home and every link
 port of the group sleeps, probes bound into every cj_clock_gate, cj_sram_sp and cj_rf_1r1w of the four nodes
 must see no enable high for 5,000 cycles. Each node is a Verilator hierarchical block with its own copy of the

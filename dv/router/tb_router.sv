@@ -1266,6 +1266,180 @@ module tb;
   endtask
 
 
+  // Minimal request or response for another group, of a kind that has the given length
+  function automatic cj_packet make_remote(int in_port, int out_port, int vc, int length);
+    cj_packet packet;
+    kind_e kind;
+    if (vc >= VcsPerClass) kind = length == 1 ? KindWriteResp : KindReadResp;
+    else kind = length == 1 ? KindReadReq : KindWriteReq;
+    do
+    packet = make_on_vc(in_port, out_port, vc, length);
+    while (packet.head.kind != kind || packet.head.route.nonminimal || packet.head.dst.group == cfg.group_id);
+    return packet;
+  endfunction
+
+  // Marks a head for re-evaluation, as a source router of this group sends it
+  function automatic void mark_progressive(cj_packet packet);
+    head_t head;
+    head = packet.head;
+    head.route.progressive = 1'b1;
+    head.src.group = cfg.group_id;
+    head.src.router = RouterWidth'((int'(cfg.router_id) + 1) % model.num_routers());
+    packet.head = head;
+    packet.flits[0].data = FlitWidth'(head);
+  endfunction
+
+  // Every packet out and every credit home on both sides of every link
+  task automatic settle();
+    bit home;
+    do begin
+      wait_cycles(1);
+      home = feeds_empty() && all_done();
+      for (int p = 0; p < NumPorts; p++) if (!rx_idle[p] || !tx_idle[p]) home = 0;
+    end while (!home);
+    wait_cycles(8);
+  endtask
+
+  function automatic string port_list(int ports[$]);
+    string text;
+    text = "";
+    foreach (ports[i]) text = {text, i > 0 ? " " : "", $sformatf("%0d", ports[i])};
+    return text;
+  endfunction
+
+  // Six one-flit heads on one input, one per cycle, for four idle outputs in turn. The VCs of the
+  // mask are taken in turn too. Every head must keep the zero-load hop, one cycle longer when the
+  // run is re-evaluated.
+  task automatic run_heads();
+    int in_port;
+    int outs[$];
+    int vcs[$];
+    int hop;
+    int rounds;
+    int late_rounds;
+    bit progressive;
+
+    progressive = $test$plusargs("progressive");
+    hop = progressive ? 9 : 8;
+    rounds = 4;
+    void'($value$plusargs("rounds=%d", rounds));
+    in_port = locals[0];
+    outs = '{globals[0], globals[1], locals[1], locals[2]};
+    for (int v = 0; v < NumVcs; v++) if (vc_mask[v]) vcs.push_back(v);
+    quiet_links();
+    late_rounds = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      cj_packet run[$];
+      int run_outs[$];
+      int run_vcs[$];
+      int hops[$];
+      bit late;
+      int reevaluated;
+
+      outs.shuffle();
+      for (int i = 0; i < 6; i++) begin
+        cj_packet packet;
+        packet = make_remote(in_port, outs[i%4], vcs[i%vcs.size()], 1);
+        if (progressive) mark_progressive(packet);
+        run.push_back(packet);
+        run_outs.push_back(outs[i%4]);
+        run_vcs.push_back(packet.in_vc);
+      end
+
+      settle();
+      reevaluated = board.reevaluated;
+
+      // Pushed at the falling edge, so the link model sends each head at the next rising edge
+      foreach (run[i]) begin
+        @(negedge clk);
+        push(run[i]);
+      end
+      foreach (run[i]) wait_done(run[i]);
+      if (board.reevaluated - reevaluated != (progressive ? 6 : 0))
+        board.error($sformatf("tb: %0d heads of round %0d re-evaluated", board.reevaluated - reevaluated, round));
+
+      late = 0;
+      foreach (run[i]) begin
+        cj_packet_record record;
+        record = board.records[run[i].id];
+        if (record.arrival[0] != board.records[run[0].id].arrival[0] + i)
+          board.error($sformatf("tb: head %0d of round %0d not received in cycle %0d of the run", i, round, i));
+        if (record.expected_port != run_outs[i])
+          board.error($sformatf(
+                      "packet %0d left on port %0d instead of its minimal port %0d",
+                      run[i].id,
+                      record.expected_port,
+                      run_outs[i]
+                      ));
+        hops.push_back(int'(record.head_out - record.arrival[0]));
+        if (hops[i] != hop) late = 1;
+      end
+      $display("heads: round %0d, input %0d, VCs %s, outputs %s, on the transmit pins %s cycles after receive", round,
+               in_port, port_list(run_vcs), port_list(run_outs), port_list(hops));
+      if (late) begin
+        late_rounds++;
+        board.error(
+            $sformatf(
+            "round %0d: heads left %s cycles after their receive cycles, expected %0d each", round, port_list(hops), hop
+            ));
+      end
+    end
+    drain();
+    $display("heads: %0d of %0d rounds missed the %0d-cycle hop", late_rounds, rounds, hop);
+  endtask
+
+  // A steady stream of packets of one length from one input to one output, on the VCs of the mask in
+  // turn. The links credit every flit at once, so the router alone sets the rate.
+  task automatic run_stream();
+    int in_port;
+    int out_port;
+    int length;
+    int warmup;
+    int window;
+    int min_rate;
+    int count;
+    int flits;
+    int vcs[$];
+    real rate;
+
+    in_port  = locals[0];
+    out_port = globals[0];
+    length   = 1;
+    warmup   = 300;
+    window   = 1200;
+    min_rate = 0;
+    void'($value$plusargs("length=%d", length));
+    void'($value$plusargs("warmup=%d", warmup));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("min_rate=%d", min_rate));
+    for (int v = 0; v < NumVcs; v++) if (vc_mask[v]) vcs.push_back(v);
+    quiet_links();
+
+    // More flits than the window can take at one per cycle
+    count = (warmup + window) / length + 100;
+    for (int n = 0; n < count; n++) push(make_remote(in_port, out_port, vcs[n%vcs.size()], length));
+
+    wait_cycles(warmup);
+    flits = 0;
+    for (int cycle_index = 0; cycle_index < window; cycle_index++) begin
+      @(negedge clk);
+      if (tx_flit[out_port].valid) flits++;
+      if (pending_flits(in_port) == 0) board.error($sformatf("port %0d ran out of packets in the window", in_port));
+    end
+    rate = real'(flits) / real'(window);
+    $display("stream: %0d-flit packets on VCs %s from port %0d to port %0d, %0.3f flits per cycle over %0d cycles",
+             length, port_list(vcs), in_port, out_port, rate, window);
+    if (min_rate > 0 && flits * 100 < min_rate * window)
+      board.error($sformatf(
+                  "stream of %0d-flit packets ran at %0.3f flits per cycle, at least %0.2f required",
+                  length,
+                  rate,
+                  real'(min_rate) / 100.0
+                  ));
+    drain();
+  endtask
+
   // Port record for the gate-level power run: inputs and outputs of every cycle from reset,
   // sampled at the falling edge, with the measured window marked
   int record_fd;
@@ -1418,6 +1592,8 @@ module tb;
       "overlap": run_overlap();
       "gap": run_gap();
       "filler": run_filler();
+      "heads": run_heads();
+      "stream": run_stream();
       "power": run_power();
 
       "quiet": run_quiet();
