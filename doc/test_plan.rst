@@ -584,7 +584,10 @@ because every response then crosses the one link from group g + 1.
 
 Every throughput run programs the operating point of the specification (``UGAL_THRESHOLD`` 32,
 ``SLEEP_PENALTY`` 32) in the four routers and uses the same threshold in the remote groups, and
-``+ugal_threshold`` and ``+sleep_penalty`` override both for a sweep. Sleep stays disabled (``IDLE_TIME`` 0)
+``+ugal_threshold`` and ``+sleep_penalty`` override both for a sweep. ``+window`` and ``+warmup`` change the
+measuring window and the warm-up. Over seeds 1 to 4 the uniform minimal figure spread over 0.014 with the
+3,000-cycle window and over 0.006 with a 12,000-cycle window, so a figure near its target is measured on
+several seeds or over the longer window. Sleep stays disabled (``IDLE_TIME`` 0)
 unless ``+idle_time`` is given. The operating point was chosen from the sweep below. The first two columns were run before the endpoints
 set same-line writes aside, when a master kept only 20 to 23 lines in flight, and the last two after that
 change. The percentage in brackets is the share of our routers' source decisions that took an
