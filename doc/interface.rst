@@ -412,7 +412,8 @@ most one local hop on each VC. Traffic within one group is always minimal.
 A re-evaluated head, diverted or not, starts its route computation one cycle late and so reaches the transmit
 pins of an awake output one cycle later than other heads (see `Latency and wake`_). A head received on the
 same port in the next cycle is then also one cycle late, as is every head that follows in an unbroken run of
-heads, one per cycle.
+heads, one per cycle. An input forwards up to one flit per cycle from its buffer, whatever the packet
+lengths and VCs.
 
 Operating point
 '''''''''''''''
