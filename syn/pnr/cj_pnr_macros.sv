@@ -14,6 +14,8 @@ module cj_pnr_macros (
     input  logic                         shallow_next_wr_bank_i,
     output logic                         shallow_avoid_valid_o,
     output logic                         shallow_avoid_bank_o,
+    output logic                         shallow_next_valid_o,
+    output logic                         shallow_next_bank_o,
     output logic                         shallow_conflict_o,
     output logic                         shallow_busy_o,
     input  logic                         deep_wr_valid_i,
@@ -26,6 +28,8 @@ module cj_pnr_macros (
     input  logic                         deep_next_wr_bank_i,
     output logic                         deep_avoid_valid_o,
     output logic                         deep_avoid_bank_o,
+    output logic                         deep_next_valid_o,
+    output logic                         deep_next_bank_o,
     output logic                         deep_conflict_o,
     output logic                         deep_busy_o,
     input  logic                         list_we_i,
@@ -58,6 +62,8 @@ module cj_pnr_macros (
       .next_wr_bank_i (shallow_next_wr_bank_i),
       .avoid_valid_o  (shallow_avoid_valid_o),
       .avoid_bank_o   (shallow_avoid_bank_o),
+      .next_valid_o   (shallow_next_valid_o),
+      .next_bank_o    (shallow_next_bank_o),
       .conflict_o     (shallow_conflict_o),
       .busy_o         (shallow_busy_o)
   );
@@ -78,6 +84,8 @@ module cj_pnr_macros (
       .next_wr_bank_i (deep_next_wr_bank_i),
       .avoid_valid_o  (deep_avoid_valid_o),
       .avoid_bank_o   (deep_avoid_bank_o),
+      .next_valid_o   (deep_next_valid_o),
+      .next_bank_o    (deep_next_bank_o),
       .conflict_o     (deep_conflict_o),
       .busy_o         (deep_busy_o)
   );
