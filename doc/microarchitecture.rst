@@ -187,8 +187,7 @@ the next cycle (``va_refuse_i``). The port then sets ``committed`` back to ``dra
 it already shows the failed head in ``va_cand_o[v][0]``, so the head is offered again at once.
 
 ``head_ports_o`` names the output of every visible head, which keeps those outputs awake while their heads
-wait between offer and grant. ``request_port_o`` of VC allocation names only the first VC candidate of each
-VC, because its OR over every input runs into the idle timers in the same cycle.
+wait between offer and grant. The router ORs these flags over the inputs into each output's busy flag.
 
 A switch grant (``sa_grant_i``) always takes the front flit of its VC. When it takes a head of two or three
 flits, the port opens its send state for that VC and counts the flits still to leave, and the state closes
@@ -1388,8 +1387,8 @@ Signal                    Source                        Sink in the same cycle
 ``avoid_bank_i``          from the receive pins         count, read registers) and crossbar grant
 ``va_grant_i``            VC grant register             switch grant
 ``send_i``                input port packet register    switch grant (body flits)
-``cand_i``                input list window and the     VC input pick, ``request_port_o``, the busy flag of
-                          offered counts                the output port, its idle timer and its clock gate
+``cand_i``                input list window and the     VC input pick
+                          offered counts
 ``va_refuse_o``           decision and grant registers  VC candidates of the input port, which roll back in
                           of cj_vc_alloc                the refusal cycle, and the VC input pick
 ``next_i``                input list window             copy 1 of the switch input pick
@@ -1415,7 +1414,6 @@ Path                                          Run                    Before     
 ``va_grant_i`` to ``sa_grant_o``              cj_switch_alloc alone  -248 ps     -135 ps
 ``send_i`` to ``sa_grant_o``                  cj_switch_alloc alone  -193 ps     -120 ps
 ``va_grant_i`` to ``xbar_grant_o``            cj_switch_alloc alone  -228 ps     -202 ps
-``cand_i`` to ``request_port_o``              cj_vc_alloc alone      -174 ps     unchanged
 ``draw_i`` to ``active_o``                    cj_credit_mgr alone    -61 ps      no path
 ``state_i`` to ``active_o``                   cj_credit_mgr alone    -195 ps     -146 ps
 credit manager enable at the output gate      cj_syn_alloc           about +110  +981 ps
@@ -1437,12 +1435,11 @@ avoid flags, crossbar grant, column reservation count                           
 avoid flags, crossbar grant, first column-buffer stage                                             +570 ps
 avoid flags, switch grant, epoch count of the input port                   +8 ps       +196 ps     +483 ps
 VC output pick, draw, credit manager enable, output clock gate             +119 ps     +882 ps
-``cand_i``, ``request_port_o``, busy flag, idle timer                      +1,060 ps   +1,065 ps
 =========================================================================  ==========  ==========  ==========
 
 In the current column the packet numbers no longer wait for the grant. They start at the registered
 grant, so that row gives the slack of ``next_seq_q`` from its own flops. The two rows without an earlier
-figure were not among the listed paths before, and the last two rows were not queried on the current slice.
+figure were not among the listed paths before, and the last row was not queried on the current slice.
 
 The -14 ps of the first path came from the path hint that the picks read (``path_open``), which waited
 for the avoid flag of the body flit in progress. The hint now assumes that a tail that is present leaves,
@@ -1453,16 +1450,17 @@ until the tail leaves or until it turns urgent after 15 cycles. Data and order a
 cj_switch_alloc alone the logic from the avoid flags to the pick registers went from 1,240 ps to 855 ps
 with it (an OpenSTA query on the repaired netlist), and in the slice the pick registers went from -14 ps
 to +355 ps.
-``request_port_o`` misses its unit budget but has more than a nanosecond to spare between the input lists
-and the idle timer, so it was left as it is.
 
 Offering the heads of a VC one per cycle added three paths, timed in ``cj_syn_switch`` with the row's real
 input ports. The VC candidates now pass the offered counts and a select by the refusal on their way into the
 offer registers, which meet with +308 ps. The counts themselves, which take the late switch grant, meet with
 +271 ps, and the switch input pick with its second copy of the candidates meets with +266 ps from the receive
 pins. None of the 69,188 endpoints of that run fails, and the worst is +67 ps on the credit manager's pool
-counts. In ``cj_syn_alloc`` the OR behind ``request_port_o`` first took both VC candidates of every input and
-failed by 177 ps as a pass-through of the slice, so it now takes the first candidate only.
+counts. VC allocation used to name the outputs of its candidates to the busy flags (``request_port_o``). After the
+change that OR read the offered counts and the candidate selects, and in the whole router the path from an
+input's hold register through them to ``wake_event_o`` missed by 322 ps. Every head it named is also a
+visible head of the input window, so the output was removed and the input ports' ``head_ports_o`` keep
+those outputs awake.
 
 The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
 SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at

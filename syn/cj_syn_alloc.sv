@@ -19,7 +19,6 @@ module cj_syn_alloc #(
     output cj_pkg::in_grant_t [NumPorts-1:0] va_offer_o,
     output cj_pkg::in_grant_t [NumPorts-1:0] va_grant_o,
     output cj_pkg::in_grant_t [NumPorts-1:0] va_refuse_o,
-    output logic [NumPorts-1:0] request_port_o,
     output logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] used_o,
     output logic [NumPorts-1:0] idle_o
 );
@@ -60,7 +59,6 @@ module cj_syn_alloc #(
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),
-      .request_port_o(request_port_o),
       .slice_clk_i   (slice_clk),
       .slice_active_o(slice_active)
   );

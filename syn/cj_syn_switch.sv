@@ -40,7 +40,6 @@ module cj_syn_switch #(
     input logic tx_sleep_ack_i,
     output cj_pkg::flit_t tx_flit_o,
     output logic tx_sleep_req_o,
-    output logic [NumPorts-1:0] request_port_o,
     output cj_pkg::in_grant_t [NumPorts-1:0] va_grant_o,
     output cj_pkg::in_grant_t [NumPorts-1:0] sa_grant_o,
     output cj_pkg::xbar_grant_t [NumRows-1:0][NumPorts-1:0] xbar_grant_o,
@@ -119,7 +118,6 @@ module cj_syn_switch #(
   logic        [NumPorts-1:0][  NumVcs-1:0]      draw;
   logic        [NumPorts-1:0][         1:0]      draw_length;
   logic        [NumPorts-1:0]                    draw_valid;
-  logic        [NumPorts-1:0]                    request_port;
   logic        [NumPorts-1:0]                    alloc_clk;
   logic        [NumPorts-1:0]                    va_active;
   logic        [NumPorts-1:0]                    sa_active;
@@ -232,7 +230,6 @@ module cj_syn_switch #(
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),
-      .request_port_o(request_port),
       .slice_clk_i   (alloc_clk),
       .slice_active_o(va_active)
   );
@@ -376,7 +373,7 @@ module cj_syn_switch #(
     end
   end
 
-  assign busy = committed || pending || request_port[Output] || head_waiting;
+  assign busy = committed || pending || head_waiting;
 
   cj_output_port #(
       .Cfg(Cfg)
@@ -402,17 +399,15 @@ module cj_syn_switch #(
   // Everything else the allocators drive ends in a flop, as in the router
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_port_o <= '0;
-      va_grant_o     <= '0;
-      sa_grant_o     <= '0;
-      xbar_grant_o   <= '0;
-      draw_o         <= '0;
+      va_grant_o   <= '0;
+      sa_grant_o   <= '0;
+      xbar_grant_o <= '0;
+      draw_o       <= '0;
     end else begin
-      request_port_o <= request_port;
-      va_grant_o     <= va_grant;
-      sa_grant_o     <= sa_grant;
-      xbar_grant_o   <= xbar_grant;
-      draw_o         <= draw;
+      va_grant_o   <= va_grant;
+      sa_grant_o   <= sa_grant;
+      xbar_grant_o <= xbar_grant;
+      draw_o       <= draw;
     end
   end
 

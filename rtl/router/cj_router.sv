@@ -64,7 +64,6 @@ module cj_router #(
   logic        [  NumPorts-1:0][  NumVcs-1:0]      draw;
   logic        [  NumPorts-1:0][         1:0]      draw_length;
   logic        [  NumPorts-1:0]                    draw_valid;
-  logic        [  NumPorts-1:0]                    request_port;
   logic        [  NumPorts-1:0]                    credit_idle;
   xbar_grant_t [   NumRows-1:0][NumPorts-1:0]      xbar_grant;
   logic        [   NumRows-1:0][NumPorts-1:0]      col_free;
@@ -183,7 +182,6 @@ module cj_router #(
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),
-      .request_port_o(request_port),
       .slice_clk_i   (alloc_clk),
       .slice_active_o(va_active)
   );
@@ -316,8 +314,7 @@ module cj_router #(
         .active_o     (credit_active[p])
     );
 
-    assign busy[p] = committed[p] || pending[p] || request_port[p] || head_waiting[p]
-        || buffered_head[p];
+    assign busy[p] = committed[p] || pending[p] || head_waiting[p] || buffered_head[p];
 
     cj_output_port #(
         .Cfg(Cfg)

@@ -20,7 +20,6 @@ module cj_vc_alloc #(
     output logic              [NumPorts-1:0][NumVcs-1:0]      draw_o,
     output logic              [NumPorts-1:0][       1:0]      draw_length_o,
     output logic              [NumPorts-1:0]                  draw_valid_o,
-    output logic              [NumPorts-1:0]                  request_port_o,
     input  logic              [NumPorts-1:0]                  slice_clk_i,
     output logic              [NumPorts-1:0]                  slice_active_o
 );
@@ -326,20 +325,6 @@ module cj_vc_alloc #(
 
     assign slice_active_o[p] = cand_valid != '0 || offer_valid_q[p] || grant_valid_q[p]
         || decided_q[p] || request[p] != '0;
-  end
-
-  // Output named by the first candidate of any VC. The heads behind it keep their outputs awake
-  // through the input ports' own head flags, so they stay out of this wide OR.
-  for (genvar o = 0; o < NumPorts; o++) begin : g_request_port
-    logic [NumPorts-1:0][NumVcs-1:0] names;
-
-    for (genvar i = 0; i < NumPorts; i++) begin : g_input
-      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        assign names[i][v] = cand_i[i][v][0].valid && cand_i[i][v][0].port == PortWidth'(o);
-      end
-    end
-
-    assign request_port_o[o] = names != '0;
   end
 
 `ifndef SYNTHESIS

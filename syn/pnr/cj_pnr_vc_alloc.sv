@@ -13,7 +13,6 @@ module cj_pnr_vc_alloc #(
     output logic              [NumPorts-1:0][NumVcs-1:0] draw_o,
     output logic              [NumPorts-1:0][       1:0] draw_length_o,
     output logic              [NumPorts-1:0]             draw_valid_o,
-    output logic              [NumPorts-1:0]             request_port_o,
     output logic              [NumPorts-1:0]             slice_active_o
 );
 
@@ -30,7 +29,6 @@ module cj_pnr_vc_alloc #(
       .draw_o        (draw_o),
       .draw_length_o (draw_length_o),
       .draw_valid_o  (draw_valid_o),
-      .request_port_o(request_port_o),
       .slice_clk_i   ({NumPorts{clk_i}}),
       .slice_active_o(slice_active_o)
   );

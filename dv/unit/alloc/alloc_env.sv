@@ -72,7 +72,6 @@ module alloc_env #(
   logic        [NumPorts-1:0][  NumVcs-1:0] draw;
   logic        [NumPorts-1:0][         1:0] draw_length;
   logic        [NumPorts-1:0]               draw_valid;
-  logic        [NumPorts-1:0]               request_port;
   in_grant_t   [NumPorts-1:0]               sa_grant;
   xbar_grant_t [ NumRows-1:0][NumPorts-1:0] xbar_grant;
   logic                                     dut_rst_n;
@@ -105,7 +104,6 @@ module alloc_env #(
       .draw_o        (draw),
       .draw_length_o (draw_length),
       .draw_valid_o  (draw_valid),
-      .request_port_o(request_port),
       .slice_clk_i   (slice_clk),
       .slice_active_o(va_active)
   );
@@ -438,19 +436,6 @@ module alloc_env #(
     end
     for (int r = 0; r < NumRows; r++) begin
       for (int o = 0; o < NumPorts; o++) expect_xbar[r][o] = '0;
-    end
-
-    // Outputs named by a candidate
-    for (int o = 0; o < NumPorts; o++) begin
-      bit named;
-      named = 0;
-      for (int i = 0; i < NumPorts; i++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (shown_at(i, v, offered(i, v)) && head_at(i, v, offered(i, v)).port == o) named = 1;
-        end
-      end
-      if (request_port[o] !== named)
-        fail($sformatf("request_port[%0d] is %0b", o, request_port[o]));
     end
 
     // Credit draws of this cycle's output pick
