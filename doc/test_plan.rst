@@ -94,9 +94,21 @@ filler flits to its length.
 
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
-checks the port, VC and rewritten head, the hop latency (10 cycles, or the wake bound plus one for a sleeping
-port) and the diversion events, and it ends with runs of back-to-back heads. Random runs with marked heads
-accept the minimal port or any eligible global port.
+checks the port, VC and rewritten head, the hop latency and the diversion events, and it ends with runs of
+back-to-back heads. Counting the receive cycle as cycle 1, a re-evaluated head leaves in cycle 10, or for a
+sleeping port by cycle 7 + ``WAKE_LATENCY`` like any other head. Random runs with marked heads accept the
+minimal port or any eligible global port.
+
+The divert scenario puts re-evaluated heads onto a sleeping global port. The minimal global port holds six
+uncredited flits of each class, and with ``SLEEP_PENALTY`` and ``UGAL_THRESHOLD`` at 0 every marked head is
+diverted to the other global port. Each trial sends one packet through that port, waits a gap swept over the
+idle time plus 8 cycles and then sends the marked head, so the heads find the port awake, asleep, with its
+request high and no acknowledge yet, or with the request rising in the next cycle. The link models raise the
+acknowledge in the second cycle after the request (in one run up to five cycles after) and take exactly
+``WAKE_LATENCY`` to wake, which the testbench times at the pins for every wake of the port. Every head must be
+on the transmit pins by cycle 7 + ``WAKE_LATENCY``, or cycle 10 if that is later. The runs use wake latencies
+of 8, 30 and 64, and each must see heads that found the port asleep and heads that found only its request
+high.
 
 group_level also runs a quiet scenario. After mixed traffic has stopped, every credit is home and every link
 port of the group sleeps, probes bound into every cj_clock_gate, cj_sram_sp and cj_rf_1r1w of the four nodes

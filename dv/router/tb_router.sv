@@ -367,6 +367,26 @@ module tb;
     sleep_req_last   = tx_sleep_req;
   end
 
+  // Wake time of every link on the pins, from the first cycle with the request low to the first
+  // with the acknowledge low, and the handshake levels of one watched output in every cycle
+  longint wake_began[NumPorts];
+  int wake_times[NumPorts][$];
+  logic [NumPorts-1:0] request_before;
+  int watched_port = -1;
+  logic [1:0] handshake_at[longint];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!rst_n || !link_up[p]) wake_began[p] = -1;
+      else if (wake_began[p] >= 0 && !tx_sleep_ack[p]) begin
+        wake_times[p].push_back(int'(cycle - wake_began[p]));
+        wake_began[p] = -1;
+      end else if (request_before[p] && !tx_sleep_req[p] && tx_sleep_ack[p]) wake_began[p] = cycle;
+    end
+    request_before <= rst_n ? tx_sleep_req : '0;
+    if (watched_port >= 0) handshake_at[cycle] = {tx_sleep_req[watched_port], tx_sleep_ack[watched_port]};
+  end
+
   // Packet generation
 
   function automatic logic [FlitWidth-1:0] random_data();
@@ -797,6 +817,14 @@ module tb;
     drain();
   endtask
 
+  // Latest departure of a head whose output sleeps, counted from its receive cycle. A head whose
+  // route computation starts late has a zero-load hop of 9 instead of 8.
+  function automatic int wake_bound(bit late);
+    int bound;
+    bound = int'(cfg.wake_latency) + 6;
+    return (bound > 8 + int'(late)) ? bound : 8 + int'(late);
+  endfunction
+
   task automatic run_wake();
     int wake;
     int worst;
@@ -817,7 +845,7 @@ module tb;
       push(packet);
       while (!board.records.exists(packet.id) || !board.records[packet.id].done) wait_cycles(1);
       if (board.last_head_latency > worst) worst = int'(board.last_head_latency);
-      if (board.last_head_latency > wake + 6)
+      if (board.last_head_latency > wake_bound(0))
         board.error($sformatf(
                     "packet %0d to sleeping port %0d took %0d cycles, wake latency %0d",
                     packet.id,
@@ -862,7 +890,7 @@ module tb;
         push(packet);
         while (!board.records.exists(packet.id) || !board.records[packet.id].done) wait_cycles(1);
         if (board.last_head_latency > worst) worst = int'(board.last_head_latency);
-        if (board.last_head_latency > wake + 6)
+        if (board.last_head_latency > wake_bound(0))
           board.error(
               $sformatf(
               "output %0d, gap %0d: head took %0d cycles, wake latency %0d", outs[o], gap, board.last_head_latency, wake
@@ -978,11 +1006,11 @@ module tb;
       else outcome = "kept minimal";
       outcomes[outcome]++;
 
-      // Hop latency: 10 cycles at zero load, or the wake bound plus the late cycle
+      // Hop latency: the late zero-load hop, or the wake bound for a sleeping port
       if (!minimal_awake && record.expected_port == minimal_port) begin
         asleep_kept++;
         if (board.last_head_latency > worst_asleep) worst_asleep = int'(board.last_head_latency);
-        if (board.last_head_latency > wake + 7)
+        if (board.last_head_latency > wake_bound(1))
           board.error($sformatf(
                       "re-evaluated head for sleeping port %0d took %0d cycles, wake latency %0d",
                       minimal_port,
@@ -1034,6 +1062,116 @@ module tb;
             "diverted to an awake port"
         ))
       board.error("re-evaluation outcomes differ from what the penalty and threshold allow");
+  endtask
+
+  // Marked heads diverted onto a sleeping global port. The minimal port holds flits of both classes
+  // whose credits are held back, so with no sleep penalty and no threshold every re-evaluation takes
+  // the other global port. Each trial makes that port busy with one packet, waits a swept gap and
+  // sends the probe, so that probes meet every phase of its idle timer and handshake.
+  task automatic run_divert();
+    int minimal_port;
+    int spare_port;
+    int gaps;
+    int wakes_before;
+    int probes;
+    int ack_delay;
+    int worst[string];
+    int count[string];
+    cj_packet fill[$];
+    string line;
+
+    minimal_port = globals[0];
+    spare_port   = globals[1];
+    ack_delay    = 1;
+    void'($value$plusargs("ack_delay=%d", ack_delay));
+    quiet_links();
+    for (int p = 0; p < NumPorts; p++) begin
+      setting[p].wake_worst = 1;
+      setting[p].ack_delay_max = ack_delay;
+    end
+    board.exact = 0;
+
+    // Minimal port loaded with 6 uncredited flits per class
+    setting[minimal_port].release_percent = 0;
+    for (int c = 0; c < 2; c++)
+      for (int i = 0; i < 2; i++) fill.push_back(make_on_vc(terminals[0], minimal_port, VcsPerClass * c, 3));
+    foreach (fill[i]) push(fill[i]);
+    foreach (fill[i]) wait_done(fill[i]);
+
+    gaps = int'(cfg.idle_time) + 8;
+    probes = 0;
+    wakes_before = wake_times[spare_port].size();
+    watched_port = spare_port;
+    for (int sweep = 0; sweep < packets_per_port; sweep++) begin
+      for (int gap = 0; gap < gaps; gap++) begin
+        cj_packet warm;
+        cj_packet probe;
+        cj_packet_record record;
+        logic [1:0] at_arrival;
+        logic [1:0] after_arrival;
+        int latency;
+        string phase;
+
+        warm = make_packet(random_port(minimal_port, spare_port), spare_port, 0);
+        push(warm);
+        wait_done(warm);
+        wait_cycles(gap);
+        handshake_at.delete();
+        probe =
+            make_probe(locals[$urandom%locals.size()], minimal_port, board.far_group(minimal_port), 1 + $urandom % 3);
+        push(probe);
+        wait_done(probe);
+        probes++;
+
+        record = board.records[probe.id];
+        latency = int'(record.head_out - record.arrival[0]);
+        at_arrival = handshake_at[record.arrival[0]];
+        after_arrival = handshake_at[record.arrival[0]+1];
+        if (at_arrival[0]) phase = at_arrival[1] ? "asleep" : "waking";
+        else if (at_arrival[1]) phase = "requested";
+        else if (after_arrival[1]) phase = "request rising";
+        else phase = "awake";
+        if (!count.exists(phase)) begin
+          count[phase] = 0;
+          worst[phase] = 0;
+        end
+        count[phase]++;
+        if (latency > worst[phase]) worst[phase] = latency;
+
+        if (record.expected_port != spare_port)
+          board.error($sformatf("probe %0d stayed on its minimal port %0d", probe.id, minimal_port));
+        if (latency > wake_bound(1))
+          board.error($sformatf(
+                      "diverted head %0d found port %0d %s and took %0d cycles, wake latency %0d",
+                      probe.id,
+                      spare_port,
+                      phase,
+                      latency,
+                      cfg.wake_latency
+                      ));
+      end
+    end
+    watched_port = -1;
+
+    // Every wake of the spare port must take the full wake latency, or the sweep proves little
+    for (int i = wakes_before; i < wake_times[spare_port].size(); i++)
+      if (wake_times[spare_port][i] != int'(cfg.wake_latency))
+        board.error(
+            $sformatf(
+            "port %0d woke in %0d cycles, wake latency %0d", spare_port, wake_times[spare_port][i], cfg.wake_latency));
+
+    setting[minimal_port].release_percent = 100;
+    drain();
+
+    line = $sformatf("divert: %0d probes to port %0d with wake latency %0d:", probes, spare_port, cfg.wake_latency);
+    foreach (count[phase]) line = {line, $sformatf(" %s %0d (worst %0d cycles)", phase, count[phase], worst[phase])};
+    $display("%s", line);
+    $display("divert: bound %0d cycles after the receive cycle, %0d wakes of port %0d", wake_bound(1),
+             wake_times[spare_port].size() - wakes_before, spare_port);
+    if (!count.exists("asleep")) board.error("no probe found its port asleep");
+    if (!count.exists("requested"))
+      board.error("no probe found its port with the sleep request high and no acknowledge");
+    if (wake_times[spare_port].size() == wakes_before) board.error("the spare port never woke");
   endtask
 
   // Random traffic, then every link asleep, then no gate, SRAM or register-file enable may rise
@@ -1414,6 +1552,7 @@ module tb;
       "expiry": run_expiry();
       "ready": run_ready();
       "progressive": run_progressive();
+      "divert": run_divert();
       "throughput": run_throughput();
       "overlap": run_overlap();
       "gap": run_gap();
