@@ -621,9 +621,21 @@ Run                                    Checks
                                        targets and directions
 ``zeroload``                           a single marked head re-evaluated at router 1 leaves in cycle 10
 ``wake``                               ``WAKE_LATENCY`` of 4, 16, 40 and 100 with cable delays of 1, 40, 200 and
-                                       5 cycles. The link models take exactly the wake latency, and every head
-                                       that meets its output in any phase of the handshake leaves by cycle
-                                       7 + ``WAKE_LATENCY`` (8 + for a re-evaluated head)
+                                       5 cycles. The link models take exactly the wake latency. Every head that
+                                       meets its output in any phase of the handshake, or whose output raises
+                                       its sleep request in the next cycle, leaves by cycle
+                                       7 + ``WAKE_LATENCY``, re-evaluated or not
+``divert``                             progressive mode with ``SLEEP_PENALTY`` and ``UGAL_THRESHOLD`` 0. Port 23
+                                       of router 1 keeps the first request uncredited, so the later marked
+                                       reads from router 0 are diverted to its port 24. Each read starts a gap
+                                       after the last head left port 24, swept over ``IDLE_TIME`` (24) plus 10
+                                       cycles, at ``WAKE_LATENCY`` 8, 30 and 60. Router 0 does not sleep, so the
+                                       heads reach router 1 a fixed time after their read. The links
+                                       acknowledge in the second cycle after the request, and every wake of
+                                       port 24 must take exactly the wake latency. Every head that meets port 24
+                                       in a sleep phase leaves by cycle 7 + ``WAKE_LATENCY``, and each latency
+                                       must see heads that found it asleep and heads that found only its
+                                       request high
 ``lastcredit``                         class caps of 2 on local links, 40-cycle credit lane and idle times of
                                        1 to 3, so a flit spends its VC's last credit as the sleep request
                                        rises. Credits return while the port sleeps and every packet arrives
@@ -665,11 +677,11 @@ Run                                    Checks
                                        counts the responses that arrive later
 =====================================  ============================================================================
 
-In the power scenarios a monitor on the pins of every link port checks the handshake from both sides (the
-port raises its request again only after both are low, the link model raises acknowledge only on a request
-and lowers it within ``WAKE_LATENCY`` of a wake) and counts sleep cycles, wakes and cancelled sleeps. At
-the end ``SLEEP_CYCLES`` and ``WAKES`` of every link port are read over APB and must lie between the
-monitor's counts before and after the read.
+In the power scenarios a monitor on the pins of every link port checks the handshake from both sides (the port
+raises its request again only after both are low, the link model raises acknowledge only on a request and
+lowers it within ``WAKE_LATENCY`` of a wake), times every wake and counts sleep cycles, wakes and cancelled
+sleeps. At the end ``SLEEP_CYCLES`` and ``WAKES`` of every link port are read over APB and must lie between
+the monitor's counts before and after the read.
 
 AXI port checker
 ----------------

@@ -70,6 +70,11 @@ package group_route_pkg;
     int sleeps;
     longint wake_due;
     bit wake_pending;
+    longint rise_time;
+    longint wake_start;
+    int wakes_timed;
+    int wake_shortest;
+    int wake_longest;
 
     function new(int router, int port);
       this.router = router;
@@ -86,6 +91,14 @@ package group_route_pkg;
       cancels = 0;
       sleeps = 0;
       wake_pending = 0;
+      rise_time = -1;
+      clear_wake_times();
+    endfunction
+
+    function void clear_wake_times();
+      wakes_timed = 0;
+      wake_shortest = 1 << 30;
+      wake_longest = 0;
     endfunction
 
     function void step(bit req, bit ack, int wake_latency);
@@ -94,11 +107,13 @@ package group_route_pkg;
       if (req && !request && acknowledge) fail($sformatf("%s: sleep request rose again before acknowledge fell", where));
       if (ack && !acknowledge && !request) fail($sformatf("%s: link model raised acknowledge without request", where));
       if (ack && !acknowledge) sleeps++;
+      if (req && !request) rise_time = now;
       if (!req && request) begin
         if (ack) begin
           wakes++;
           wake_pending = 1;
           wake_due = now + wake_latency;
+          wake_start = now;
         end else cancels++;
       end
       if (!ack && !request && !req && acknowledge && !wake_pending)
@@ -107,6 +122,11 @@ package group_route_pkg;
       if (!ack && acknowledge) begin
         sleep_cycles += run;
         run = 0;
+        if (wake_pending) begin
+          wakes_timed++;
+          if (now - wake_start < wake_shortest) wake_shortest = int'(now - wake_start);
+          if (now - wake_start > wake_longest) wake_longest = int'(now - wake_start);
+        end
         wake_pending = 0;
       end
       if (ack && wake_pending && now >= wake_due)
@@ -152,6 +172,10 @@ package group_route_pkg;
     int wake_hops;
     int wake_worst;
     int wake_excess_worst;
+    int late_wake_hops;
+    int late_wake_worst;
+    int late_wake_phases[4];
+    longint marked_entry;
     int hop_latency[$];
     int hop_router[$];
     bit hop_diverted[$];
@@ -255,7 +279,10 @@ package group_route_pkg;
         out = power[router][PowerPorts[i]];
         path.wake_phase[PowerPorts[i]] = out.acknowledge ? 2 : (out.request ? 1 : 0);
       end
-      if (path.marked) marked_seen++;
+      if (path.marked) begin
+        marked_seen++;
+        marked_entry = now;
+      end
 
       // A head for this router's own terminals leaves the links here
       if (int'(head.dst.group) == own_group && int'(head.dst.router) == router) paths.delete(key);
@@ -364,19 +391,30 @@ package group_route_pkg;
         else pass_check();
         if (head.route.progressive) fail($sformatf("%s: mark not cleared by a transit router: %s", where, describe(head)));
 
-        // Wake bound from the receive pins
-        if (path.wake_phase[port] != 0) begin
-          int latency, bound;
-          latency = int'(now - path.enter_time) + 1;
-          bound = (7 + wake_latency > 9) ? 7 + wake_latency : 9;
-          if (path.entered_local && path.marked) bound++;
-          wake_hops++;
-          if (latency > wake_worst) wake_worst = latency;
-          if (latency - wake_latency > wake_excess_worst) wake_excess_worst = latency - wake_latency;
-          if (latency > bound && check_wake_bound)
-            fail($sformatf("%s: head for a sleeping port (phase %0d) left in cycle %0d, bound %0d: %s", where,
-                           path.wake_phase[port], latency, bound, describe(head)));
-          else if (check_wake_bound) pass_check();
+        // Wake bound from the receive pins. Phase 3 is a request that rose in the cycle after the head arrived.
+        begin
+          int phase;
+          bit late;
+          phase = path.wake_phase[port];
+          if (phase == 0 && power[router][port].rise_time == path.enter_time + 1) phase = 3;
+          late = path.entered_local && path.marked;
+          if (phase != 0) begin
+            int latency, bound;
+            latency = int'(now - path.enter_time) + 1;
+            bound = (7 + wake_latency > 9 + int'(late)) ? 7 + wake_latency : 9 + int'(late);
+            wake_hops++;
+            if (latency > wake_worst) wake_worst = latency;
+            if (latency - wake_latency > wake_excess_worst) wake_excess_worst = latency - wake_latency;
+            if (late) begin
+              late_wake_hops++;
+              late_wake_phases[phase]++;
+              if (latency > late_wake_worst) late_wake_worst = latency;
+            end
+            if (latency > bound && check_wake_bound)
+              fail($sformatf("%s: head for a sleeping port (phase %0d) left in cycle %0d, bound %0d: %s", where, phase,
+                             latency, bound, describe(head)));
+            else if (check_wake_bound) pass_check();
+          end
         end
       end
 

@@ -679,6 +679,80 @@
     check_power_counters();
   endtask
 
+  // Marked heads from router 0, re-evaluated at router 1 and diverted onto its sleeping global port 24, at
+  // several wake latencies. Port 23 keeps its first flits uncredited, so with no sleep penalty and no
+  // threshold every later re-evaluation takes port 24. Each burst starts a swept gap after the last head
+  // left port 24, so that heads meet it in every phase of its idle timer and handshake.
+  // Router 0 never sleeps, because a wake of its local link would move the heads' arrival by the wake
+  // latency and the sweep would skip the phases that last a cycle or two.
+  task automatic run_divert();
+    int latencies[3] = '{8, 30, 60};
+    int minimal_link, destination, idle_time, travel_low, travel_high;
+    route_power_port spare;
+    minimal_link = link_of(1, 23);
+    destination = far_group(own_group, minimal_link);
+    if (!$value$plusargs("idle_time=%d", idle_time)) idle_time = 24;
+    set_mode(3);
+    write_all(12'h01C, 0);
+    write_all(12'h020, 0);
+    write_all(12'h024, idle_time);
+    void'(apb[0].push(1, 12'h024, 0, 0));
+    wait_apb();
+    wake_worst = 1;
+    ack_delay_max = 1;
+    route_check.check_wake_bound = 1;
+    stream_masters('{0, 1, 0, 0, 0}, destination);
+    for (int t = 0; t < TermsUsed; t++) master[0][t].write_percent = 0;
+    spare = route_check.power[1][24];
+
+    foreach (latencies[c]) begin
+      foreach (link[l]) link[l].wake_max = latencies[c];
+      foreach (remote[j]) remote[j].wake_max = latencies[c];
+      write_all(12'h028, latencies[c]);
+      route_check.wake_latency = latencies[c];
+      route_check.late_wake_hops = 0;
+      route_check.late_wake_worst = 0;
+      route_check.late_wake_phases = '{0, 0, 0, 0};
+      route_check.clear_counts();
+      spare.clear_wake_times();
+      travel_low = 1 << 30;
+      travel_high = 0;
+
+      // Port 23 holds the credits of the first request
+      remote[minimal_link].credit_percent = 0;
+      for (int gap = -1; gap <= idle_time + 10; gap++) begin
+        longint issued;
+        int moved;
+        moved = route_check.kept[1] + route_check.diverted[1];
+        master[0][(gap + 1) % TermsUsed].bursts_left++;
+        issued = now;
+        while (route_check.kept[1] + route_check.diverted[1] == moved && now - issued < 5000) @(negedge clk);
+        if (now - issued >= 5000) fail($sformatf("wake latency %0d: burst not re-evaluated at router 1", latencies[c]));
+        if (route_check.marked_entry - issued < travel_low) travel_low = int'(route_check.marked_entry - issued);
+        if (route_check.marked_entry - issued > travel_high) travel_high = int'(route_check.marked_entry - issued);
+        repeat (gap + 1) @(negedge clk);
+      end
+      remote[minimal_link].credit_percent = 100;
+      wait_route_traffic();
+
+      $display("divert, wake latency %0d: router 1 kept %0d and diverted %0d, %0d heads met a sleeping port, worst cycle %0d, bound %0d",
+               latencies[c], route_check.kept[1], route_check.diverted[1], route_check.late_wake_hops,
+               route_check.late_wake_worst, (7 + latencies[c] > 10) ? 7 + latencies[c] : 10);
+      $display("divert, wake latency %0d: phases %0d requested, %0d asleep, %0d request rising; %0d to %0d cycles from burst to router 1; port 24 woke %0d times in %0d to %0d cycles",
+               latencies[c], route_check.late_wake_phases[1], route_check.late_wake_phases[2],
+               route_check.late_wake_phases[3], travel_low, travel_high, spare.wakes_timed, spare.wake_shortest,
+               spare.wake_longest);
+      if (route_check.diverted[1] == 0) fail($sformatf("wake latency %0d: no head diverted", latencies[c]));
+      if (route_check.late_wake_phases[2] == 0 || route_check.late_wake_phases[1] == 0)
+        fail($sformatf("wake latency %0d: no re-evaluated head met port 24 asleep, or with only its request high",
+                       latencies[c]));
+      if (spare.wakes_timed == 0 || spare.wake_shortest != latencies[c] || spare.wake_longest != latencies[c])
+        fail($sformatf("wake latency %0d: port 24 woke %0d times in %0d to %0d cycles", latencies[c],
+                       spare.wakes_timed, spare.wake_shortest, spare.wake_longest));
+      else pass_check();
+    end
+  endtask
+
   // Tiny class caps on local links, so the last credit is often spent as the idle timer expires
   task automatic run_last_credit();
     set_enable(0);
@@ -730,6 +804,7 @@
       "light": run_light();
       "zeroload": run_zero_load();
       "wake": run_wake();
+      "divert": run_divert();
       "lastcredit": run_last_credit();
       "cancel": run_cancel();
       default: fail($sformatf("unknown scenario %s", name));
