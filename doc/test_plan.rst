@@ -113,9 +113,21 @@ directions after the link comes back is checked like any other.
 
 The progressive scenario sends marked heads over local links at zero load with the minimal and the other
 global port each awake or asleep, and the scoreboard decides every re-evaluation from the sleep penalty. It
-checks the port, VC and rewritten head, the hop latency (10 cycles, or the wake bound plus one for a sleeping
-port) and the diversion events, and it ends with runs of back-to-back heads. Random runs with marked heads
-accept the minimal port or any eligible global port.
+checks the port, VC and rewritten head, the hop latency and the diversion events, and it ends with runs of
+back-to-back heads. Counting the receive cycle as cycle 1, a re-evaluated head leaves in cycle 10, or for a
+sleeping port by cycle 7 + ``WAKE_LATENCY`` like any other head. Random runs with marked heads accept the
+minimal port or any eligible global port.
+
+The divert scenario puts re-evaluated heads onto a sleeping global port. The minimal global port holds six
+uncredited flits of each class, and with ``SLEEP_PENALTY`` and ``UGAL_THRESHOLD`` at 0 every marked head is
+diverted to the other global port. Each trial sends one packet through that port, waits a gap swept over the
+idle time plus 8 cycles and then sends the marked head, so the heads find the port awake, asleep, with its
+request high and no acknowledge yet, or with the request rising in the next cycle. The link models raise the
+acknowledge in the second cycle after the request (in one run up to five cycles after) and take exactly
+``WAKE_LATENCY`` to wake, which the testbench times at the pins for every wake of the port. Every head must be
+on the transmit pins by cycle 7 + ``WAKE_LATENCY``, or cycle 10 if that is later. The runs use wake latencies
+of 8, 30 and 64, and each must see heads that found the port asleep and heads that found only its request
+high.
 
 The heads and stream scenarios check that an input keeps up with its link. The testbench router has only two
 global ports, so we feed local port 2 and use ports 5 and 6 (global) and 3 and 4 (local) as the four outputs.
@@ -666,9 +678,21 @@ Run                                    Checks
                                        targets and directions
 ``zeroload``                           a single marked head re-evaluated at router 1 leaves in cycle 10
 ``wake``                               ``WAKE_LATENCY`` of 4, 16, 40 and 100 with cable delays of 1, 40, 200 and
-                                       5 cycles. The link models take exactly the wake latency, and every head
-                                       that meets its output in any phase of the handshake leaves by cycle
-                                       7 + ``WAKE_LATENCY`` (8 + for a re-evaluated head)
+                                       5 cycles. The link models take exactly the wake latency. Every head that
+                                       meets its output in any phase of the handshake, or whose output raises
+                                       its sleep request in the next cycle, leaves by cycle
+                                       7 + ``WAKE_LATENCY``, re-evaluated or not
+``divert``                             progressive mode with ``SLEEP_PENALTY`` and ``UGAL_THRESHOLD`` 0. Port 23
+                                       of router 1 keeps the first request uncredited, so the later marked
+                                       reads from router 0 are diverted to its port 24. Each read starts a gap
+                                       after the last head left port 24, swept over ``IDLE_TIME`` (24) plus 10
+                                       cycles, at ``WAKE_LATENCY`` 8, 30 and 60. Router 0 does not sleep, so the
+                                       heads reach router 1 a fixed time after their read. The links
+                                       acknowledge in the second cycle after the request, and every wake of
+                                       port 24 must take exactly the wake latency. Every head that meets port 24
+                                       in a sleep phase leaves by cycle 7 + ``WAKE_LATENCY``, and each latency
+                                       must see heads that found it asleep and heads that found only its
+                                       request high
 ``lastcredit``                         class caps of 2 on local links, 40-cycle credit lane and idle times of
                                        1 to 3, so a flit spends its VC's last credit as the sleep request
                                        rises. Credits return while the port sleeps and every packet arrives
@@ -710,11 +734,11 @@ Run                                    Checks
                                        counts the responses that arrive later
 =====================================  ============================================================================
 
-In the power scenarios a monitor on the pins of every link port checks the handshake from both sides (the
-port raises its request again only after both are low, the link model raises acknowledge only on a request
-and lowers it within ``WAKE_LATENCY`` of a wake) and counts sleep cycles, wakes and cancelled sleeps. At
-the end ``SLEEP_CYCLES`` and ``WAKES`` of every link port are read over APB and must lie between the
-monitor's counts before and after the read.
+In the power scenarios a monitor on the pins of every link port checks the handshake from both sides (the port
+raises its request again only after both are low, the link model raises acknowledge only on a request and
+lowers it within ``WAKE_LATENCY`` of a wake), times every wake and counts sleep cycles, wakes and cancelled
+sleeps. At the end ``SLEEP_CYCLES`` and ``WAKES`` of every link port are read over APB and must lie between
+the monitor's counts before and after the read.
 
 AXI port checker
 ----------------
