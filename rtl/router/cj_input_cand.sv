@@ -104,30 +104,35 @@ module cj_input_cand #(
 
   // Offered and drawn heads per VC. The head grant comes late from the switch allocator, so both
   // counts are formed with and without it and the grant only selects.
+  logic [NumVcs-1:0][HeadCountWidth-1:0] drawn_next;
+  logic [NumVcs-1:0][HeadCountWidth-1:0] committed_next;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic                      pop;
+      logic [HeadCountWidth-1:0] drawn_kept;
+      logic [HeadCountWidth-1:0] committed_kept;
+
+      pop = head_grant_i && head_vc_i == VcWidth'(v);
+      drawn_kept = drawn_q[v] + HeadCountWidth'(va_grant_i.valid && va_grant_i.vc == VcWidth'(v));
+      committed_kept = committed_q[v]
+          + HeadCountWidth'(va_offer_i.valid && va_offer_i.vc == VcWidth'(v));
+      drawn_next[v] = pop ? drawn_kept - 1'b1 : drawn_kept;
+      if (va_refuse_i.valid && va_refuse_i.vc == VcWidth'(v)) begin
+        committed_next[v] = drawn_next[v];
+      end else begin
+        committed_next[v] = pop ? committed_kept - 1'b1 : committed_kept;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
       drawn_q     <= '0;
     end else begin
-      for (int v = 0; v < NumVcs; v++) begin
-        logic                      pop;
-        logic [HeadCountWidth-1:0] drawn_kept;
-        logic [HeadCountWidth-1:0] committed_kept;
-        logic [HeadCountWidth-1:0] drawn_next;
-
-        pop = head_grant_i && head_vc_i == VcWidth'(v);
-        drawn_kept = drawn_q[v] + HeadCountWidth'(va_grant_i.valid && va_grant_i.vc == VcWidth'(v));
-        committed_kept = committed_q[v]
-            + HeadCountWidth'(va_offer_i.valid && va_offer_i.vc == VcWidth'(v));
-        drawn_next = pop ? drawn_kept - 1'b1 : drawn_kept;
-
-        drawn_q[v] <= drawn_next;
-        if (va_refuse_i.valid && va_refuse_i.vc == VcWidth'(v)) begin
-          committed_q[v] <= drawn_next;
-        end else begin
-          committed_q[v] <= pop ? committed_kept - 1'b1 : committed_kept;
-        end
-      end
+      committed_q <= committed_next;
+      drawn_q     <= drawn_next;
     end
   end
 
