@@ -60,27 +60,29 @@ protocol) run outside CI.
 |---|---|---|---|
 | Zero-load hop, receive pins to transmit pins | at most 10 cycles | 8 cycles after the receive cycle for all 16 hop types (9 counting the receive cycle as cycle 1) | `make test TESTS=router_level` (latency) |
 | Zero-load hop with a progressive re-evaluation | at most 10 cycles | 9 cycles after the receive cycle (10 counting it) | `make test TESTS=router_level` (progressive) |
-| Flit for a sleeping port | wake latency + 6 | wake latency + 3 at latencies 8, 30, 64 and 200, wake latency + 4 at 4 | `make test TESTS=router_level` (wake, expiry) |
+| Flit for a sleeping port | wake latency + 6 | wake latency + 3 at latencies 8, 30, 64 and 200, wake latency + 4 at 4, re-evaluated heads included; checked against cycle 7 + wake latency for every head, re-evaluated or not | `make test TESTS=router_level` (wake, expiry, progressive, divert) |
 | Zero-load hop at a transit router of the group | at most 10 cycles | 9 cycles, receive pins to transmit pins | `make test TESTS=group_level` (remote) |
 | Zero-load hop with a progressive re-evaluation in the group | at most 10 cycles | 10 cycles | `make test TESTS=group_level` (zeroload) |
-| Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the pins by cycle 7 + wake latency | wake latency + 7 at latencies 4, 40 and 100, + 5 at 16 | `make test TESTS=group_level` (wake) |
-| Accepted throughput, uniform random, minimal routing | at least 75% | 75.8% | `make test TESTS=group_level` (uniform +mode=0) |
-| Accepted throughput, uniform random, Valiant | reported against its topology bound of 50% | 47.1% (94% of the bound) | `make test TESTS=group_level` (uniform +mode=1) |
-| Accepted throughput, uniform random, UGAL-L | at least 75% | 77.1% at the operating point (threshold 32), 73.2% at threshold 0 | `make test TESTS=group_level` (uniform +mode=2) |
-| Accepted throughput, uniform random, progressive | at least 75% | 76.3% at the operating point | `make test TESTS=group_level` (uniform +mode=3) |
-| Accepted throughput, group shift, UGAL-L | at least 40% | 32.3% at the operating point (missed; 39.7% at threshold 0) | `make test TESTS=group_level` (shift +mode=2) |
-| Accepted throughput, group shift, minimal routing | at most 12.5% | 6.4% | `make test TESTS=group_level` (shift +mode=0) |
-| Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.815 flits per port per cycle (0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
-| Accepted throughput of one router, one VC per class | none for one router (reported) | 0.715 flits per port per cycle (0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
+| Flit for a sleeping port in the group, head on the receive pins in cycle 1 | on the pins by cycle 7 + wake latency, re-evaluated or not | cycle 11 at wake latency 4 and wake latency + 4 at 16, 40 and 100; re-evaluated heads diverted to a sleeping global port, wake latency + 4 at 8, 30 and 60 | `make test TESTS=group_level` (wake, divert) |
+| Run of one-flit heads, one a cycle on one input to idle outputs | every head at the zero-load hop | 8 cycles after the receive cycle for every head on one VC and on VCs 0 and 3 alternating, 9 when re-evaluated | `make test TESTS=router_level` (heads, headrun) |
+| One-flit packets on one VC, one input to one output | one flit per cycle (the link rate) | 1.000 flits per cycle, also over two VCs and for three-flit packets | `make test TESTS=router_level` (stream, headrun +rate) |
+| Accepted throughput, uniform random, minimal routing | at least 75% | 77.8% mean and 77.2% worst over seeds 1 to 4 with a 12,000-cycle window, 77.5% in the run of `make test` | `make test TESTS=group_level` (uniform +mode=0), seeds by hand with `+window=12000` |
+| Accepted throughput, uniform random, Valiant | at least 75% of its topology bound of 50% (37.5%) | 49.6% (99.2% of the bound) | `make test TESTS=group_level` (uniform +mode=1) |
+| Accepted throughput, uniform random, UGAL-L | at least 75% | 81.0% mean and 80.6% worst over seeds 1 to 4 with a 12,000-cycle window at the operating point (threshold 32), 80.0% in the run of `make test` | `make test TESTS=group_level` (uniform +mode=2), seeds by hand with `+window=12000` |
+| Accepted throughput, uniform random, progressive | at least 75% | PROGRESSIVE_SEEDS, 81.6% in the run of `make test` | `make test TESTS=group_level` (uniform +mode=3), seeds by hand with `+window=12000` |
+| Accepted throughput, group shift, UGAL-L | at least 40% | 30.7% at the operating point (missed) | `make test TESTS=group_level` (shift +mode=2) |
+| Accepted throughput, group shift, minimal routing | at most 12.5% | 12.5% | `make test TESTS=group_level` (shift +mode=0) |
+| Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.818 flits per port per cycle (0.815 with one head of a VC allocated at a time, 0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
+| Accepted throughput of one router, one VC per class | none for one router (reported) | 0.783 flits per port per cycle (0.715 with one head of a VC allocated at a time, 0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Endpoint line rate, one-line bursts (half reads, 16 IDs) at full load with a 400-cycle response path | at least 0.8 of the terminal link bound of the traffic (the 0.8 lines per cycle per master asked for is above that bound) | 0.254 lines per cycle per master, 99.8% of the bound of 0.254, 164 lines in flight per master on average (peak 197), mean latency 647 cycles (0.038 per master and 21 lines in flight before the set-aside writes) | `make test TESTS=endpoint_level` (throughput) |
 | Setup slack, whole cj_router (4,217,612 cells from Yosys, 4,871,365 after repair_design of every module) | no negative slack at 2,604 ps | met: 0 of 768,532 endpoints fail, worst +47 ps (`wake_event_o`), then +105 ps on the credit managers' pool counts; the crossbar's packet numbers, which missed by 79 ps, now have +1,680 ps, and the receive pins through the bank-avoid flag and the grant reach the column reservations with +269 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 59,866 endpoints fail, worst +113 ps (credit manager pool counts), receive pins through the avoid flags to the switch input picks +355 ps and to the column reservations +389 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
-| Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, worst +72 ps on the credit managers' pool counts, the clock enables at the gates +981 ps | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
+| Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, 0 of 10,528 endpoints fail, worst +7 ps into the VC offer registers (`port_q`), which now take the second VC candidate and the refusal | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Setup slack, one crossbar output, link guard and output port (cj_syn_drain, 92,630 cells after repair_design) | no negative slack at 2,604 ps | missed by 46 ps on one pass-through, `link_up_i` to `events_o` against the 520 ps budget of a pass-through, with the link guard's drain hold. Every register path is met, worst +325 ps (`drop_o`) and +436 ps into the output port's expiry flop | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
 | Setup slack, endpoint injection into its terminal's input port (cj_syn_inject, 511,072 cells after repair_design) | no negative slack at 2,604 ps | met into and out of every register, worst +194 ps (`estimate_i` into injection staging), endpoint ejection +414 ps. The 14 failing endpoints (worst -250 ps, total -1,230 ps) are all pass-throughs from the slice's `port_down_i` to its outputs against the 520 ps budget of a pass-through; in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
 | Setup slack, cj_ugal and one input port (cj_syn_progressive, 84,532 cells after repair_design) | no negative slack at 2,604 ps | met register to register (worst +135 ps at `drop_o`, no register endpoint fails). The 36 failing endpoints are pass-throughs from `port_down_i`, which miss the 520 ps unit budget by up to 288 ps, though in the router that input comes from link guard flops. No slew violation is left after repair, so the slice does not show the router's unbuffered table bits | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
-| Setup slack, cj_endpoint (468,979 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 73,219 endpoints fail, worst +194 ps from `estimate_i` into injection staging, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack, cj_endpoint (468,979 cells after repair_design), `cfg_i` 350 ps into the cycle | no negative slack at 2,604 ps | met, 0 of 73,219 endpoints fail, worst +93 ps from `cfg_i` (GROUP_COUNT) into the injection stage's Valiant pick. The paths from `cfg_i` reach 9,686 endpoints and none fails, and the fields that may be written under traffic have +815 ps or more (LIFETIME). The next kind is +194 ps from `estimate_i` into injection staging | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 552,137 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 83,136 endpoints fail, worst +195 ps from `estimate_i` into injection staging, cj_regs registers +350 ps or more, no pass-through, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
@@ -103,18 +105,20 @@ protocol) run outside CI.
 Each line is a target missed or not measured, a failing test kept in the suite, or a weakness found while
 testing or reading the RTL, with its reason.
 
-- Group shift under UGAL-L reaches 32.3% at the operating point against 40%, and 39.7% with a threshold of 0, where uniform traffic under UGAL-L falls to 73.2%. The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`. A change that adds to each estimate the flits held in the router for that output has been designed and its plan checked for faults, but not built. That check showed that the count must end at the VC grant, where the credit count takes over, or the flits between grant and transmit pins are counted twice, and that a flit lost in the transmit register as link-up falls would otherwise stay counted until reset. It also needs a new settling rule for the quiet window and a sweep with sleep enabled to choose the penalty.
-- group_level quiet fails after its checks of power pass. The estimator's settling is now specified, and in the idle window no enable of the four routers rose (0 samples in 5,000 cycles). In the new phase that holds endpoint 0's injection credits in its terminal input behind a stalled memory, the interface's gate stayed closed for all 2,000 cycles. After that phase releases the memory, reads of cluster (0,1) are answered SLVERR where the reference expects OKAY, which has not been traced (the phase's stall against the timeout and lifetime in force is the first suspect). The run is listed in `dv/expected_fail.txt`.
+- Group shift under UGAL-L reaches 30.7% at the operating point against 40% (39.7% with a threshold of 0 before the inputs forwarded a head per cycle, not measured since). The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`, matched by its throughput line only. A change that adds to each estimate the flits held in the router for that output has been designed and its plan checked for faults, but not built. That check showed that the count must end at the VC grant, where the credit count takes over, or the flits between grant and transmit pins are counted twice, and that a flit lost in the transmit register as link-up falls would otherwise stay counted until reset. It also needs a new settling rule for the quiet window and a sweep with sleep enabled to choose the penalty.
+- group_level quiet fails after its checks of power pass. The estimator's settling is now specified, and in the idle window no enable of the four routers rose (0 samples in 5,000 cycles). In the new phase that holds endpoint 0's injection credits in its terminal input behind a stalled memory, the interface's gate stayed closed for all 2,000 cycles. After that phase releases the memory, 61 reads of cluster (0,0) from cluster (0,1) are dropped for their lifetime at endpoint 1 and time out into SLVERR at endpoint 0, where the reference expects OKAY, and TIMEOUTS, LIFETIME_DROPS and the flit counters of ports 0 and 1 differ by exactly those reads. This has not been traced. The run is listed in `dv/expected_fail.txt` with that shortfall, and any other error fails it.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
-- cj_dfr has not been timed whole. OpenSTA needed 16.4 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 7.3 million, would need about 23 GB, more than this 24 GB machine has beside other jobs. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
+- cj_dfr has not been timed whole. OpenSTA needed 16.5 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 8.7 million, would need about 28 GB, more than this 24 GB machine has. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
+- The routers' and endpoints' `cfg_i` is timed against an input delay of 350 ps (a cj_regs flop's clock to output and the route across the die), not against real cj_regs flops and wires. Only cj_syn_counters times cj_regs together with an endpoint's configuration loads.
+- The router_level link model drops the sleep acknowledge one edge after `link_up_i` falls, where the link contract has it held low from the cycle `link_up_i` is low. No run depends on that cycle, and the model has not been changed.
 - repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model. cj_syn_progressive (cj_ugal and one input port) has no slew violation left after repair, so that slice does not show them.
 - The switch allocator's path hint assumes that a tail at the front of its input leaves in that cycle. While the bellow holds that tail back (the same input receiving a write to its bank every cycle), another head of the same row picks the locked output every cycle and can wait until the tail leaves or it turns urgent after 15 cycles, instead of taking an idle output. Data and order are unaffected, and no test measures the loss.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
-- A VC whose queue has run past the input port's four-flop window shows the head behind its open packet a cycle or more late, which leaves a gap on the link. A five-entry window, tried on a copy, left the router_level throughput runs at 0.807 and 0.714 flits per port per cycle against 0.808 and 0.713 (seed 1), so the gap does not limit one router at full load. It has not been measured in the group.
+- The input window holds five entries. A VC whose queue has run past it shows the head behind its open packet a cycle or more late, which can leave a gap on the link. This has not been measured since the window grew from four entries.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
 - `make netlist` needs 12.7 GB of memory in the Icarus compile of the eight-port node, so it must run alone on this 24 GB machine. The script does not take a lock itself.
 - make pnr fails. xbar4 meets every check, but switch_alloc8 and vc_alloc8 miss setup at the slow corner by 123 ps and 455 ps (routed, no DRC violation, hold met at both corners), and their worst paths have not been traced. The macros unit stops in detailed placement: the placer searches about 27 um around each cell, and cells that global placement puts beside or between the left column's banks (one is `_12678_`, in the 4 um gap between the two deep banks, where the row halos leave no rows) are farther than that from any legal row. The gaps and the 3 um sliver at the core edge must go, or the search window must be widened. xbar8 was not started.
@@ -125,7 +129,7 @@ testing or reading the RTL, with its reason.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the latch model of the clock gate, so its ICG cell variant is not checked.
-- endpoint_macros tablefull fails at its seed (2): one read line is answered OKAY where the reference allows only SLVERR. endpoint_level tablefull with Verilator seed 2 passes in the flop build, so the failure has not been reproduced outside the macro run. Reading suggests the reference model is at fault: it allows only SLVERR once a response comes more than TIMEOUT + 1,024 cycles after its line was sent, while the specification and the RTL time a line out between TIMEOUT and TIMEOUT + 1,536 cycles, plus one cycle for each completion that holds the sweep. This has not been confirmed by a run or fixed. The run is listed in `dv/expected_fail.txt`.
+- The endpoint reference model allows only SLVERR once a response comes more than TIMEOUT + 1,024 cycles after its line was sent, while the specification and the RTL time a line out between TIMEOUT and TIMEOUT + 1,536 cycles, plus one cycle for each completion that holds the sweep. endpoint_macros tablefull, which failed on this at seed 2, passes on the current tree and is no longer listed as an expected failure.
 - doc/microarchitecture.rst gives the timeout window as TIMEOUT to TIMEOUT + 1,024, against 1,536 in the specification and the RTL.
 - Verilator clears a flop with an asynchronous reset only on an edge of its reset net, so `group_node` starts the reset synchronizer at 1 and a power-up with the synchronizer at 0 is not simulated.
 - A head's age stays exact in a column buffer for 131,072 cycles, after which the 18-bit stamp difference wraps. Only a link that breaks its wake bound can hold a head that long.
