@@ -1453,14 +1453,15 @@ to +355 ps.
 
 Offering the heads of a VC one per cycle added three paths, timed in ``cj_syn_switch`` with the row's real
 input ports. The VC candidates now pass the offered counts and a select by the refusal on their way into the
-offer registers, which meet with +308 ps. The counts themselves, which take the late switch grant, meet with
-+271 ps, and the switch input pick with its second copy of the candidates meets with +266 ps from the receive
-pins. None of the 69,188 endpoints of that run fails, and the worst is +67 ps on the credit manager's pool
-counts. VC allocation used to name the outputs of its candidates to the busy flags (``request_port_o``). After the
-change that OR read the offered counts and the candidate selects, and in the whole router the path from an
-input's hold register through them to ``wake_event_o`` missed by 322 ps. Every head it named is also a
-visible head of the input window, so the output was removed and the input ports' ``head_ports_o`` keep
-those outputs awake.
+offer registers, which met with +308 ps. The counts themselves, which take the late switch grant, met with
++271 ps, and the switch input pick with its second copy of the candidates met with +266 ps from the receive
+pins. VC allocation used to name the outputs of its candidates to the busy flags (``request_port_o``). After
+the change that OR read the offered counts and the candidate selects, and in the whole router the path from an
+input's hold register through them to ``wake_event_o`` missed by 322 ps. Every head it named is also a visible
+head of the input window, so the output was removed and the input ports' ``head_ports_o`` keep those outputs
+awake. With that, none of the 69,124 endpoints of ``cj_syn_switch`` fails. The worst is +105 ps on the credit
+manager's pool counts, the offered counts have +271 ps and the busy flag reaches the idle timer with +1,031
+ps. ``cj_syn_alloc`` meets with +7 ps, on the VC offer registers.
 
 The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
 SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at

@@ -69,7 +69,7 @@ protocol) run outside CI.
 | Accepted throughput, uniform random, minimal routing | at least 75% | 77.8% mean and 77.2% worst over seeds 1 to 4 with a 12,000-cycle window, 77.5% in the run of `make test` | `make test TESTS=group_level` (uniform +mode=0), seeds by hand with `+window=12000` |
 | Accepted throughput, uniform random, Valiant | at least 75% of its topology bound of 50% (37.5%) | 49.6% (99.2% of the bound) | `make test TESTS=group_level` (uniform +mode=1) |
 | Accepted throughput, uniform random, UGAL-L | at least 75% | 81.0% mean and 80.6% worst over seeds 1 to 4 with a 12,000-cycle window at the operating point (threshold 32), 80.0% in the run of `make test` | `make test TESTS=group_level` (uniform +mode=2), seeds by hand with `+window=12000` |
-| Accepted throughput, uniform random, progressive | at least 75% | PROGRESSIVE_SEEDS, 81.6% in the run of `make test` | `make test TESTS=group_level` (uniform +mode=3), seeds by hand with `+window=12000` |
+| Accepted throughput, uniform random, progressive | at least 75% | 80.9% mean and 80.4% worst over seeds 1 to 3 with a 12,000-cycle window at the operating point (the run of seed 4 was stopped by the out-of-memory killer), 81.6% in the run of `make test` | `make test TESTS=group_level` (uniform +mode=3), seeds by hand with `+window=12000` |
 | Accepted throughput, group shift, UGAL-L | at least 40% | 30.7% at the operating point (missed) | `make test TESTS=group_level` (shift +mode=2) |
 | Accepted throughput, group shift, minimal routing | at most 12.5% | 12.5% | `make test TESTS=group_level` (shift +mode=0) |
 | Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.818 flits per port per cycle (0.815 with one head of a VC allocated at a time, 0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
@@ -77,17 +77,17 @@ protocol) run outside CI.
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Endpoint line rate, one-line bursts (half reads, 16 IDs) at full load with a 400-cycle response path | at least 0.8 of the terminal link bound of the traffic (the 0.8 lines per cycle per master asked for is above that bound) | 0.254 lines per cycle per master, 99.8% of the bound of 0.254, 164 lines in flight per master on average (peak 197), mean latency 647 cycles (0.038 per master and 21 lines in flight before the set-aside writes) | `make test TESTS=endpoint_level` (throughput) |
 | Setup slack, whole cj_router (4,217,612 cells from Yosys, 4,871,365 after repair_design of every module) | no negative slack at 2,604 ps | met: 0 of 768,532 endpoints fail, worst +47 ps (`wake_event_o`), then +105 ps on the credit managers' pool counts; the crossbar's packet numbers, which missed by 79 ps, now have +1,680 ps, and the receive pins through the bank-avoid flag and the grant reach the column reservations with +269 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
-| Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 59,866 endpoints fail, worst +113 ps (credit manager pool counts), receive pins through the avoid flags to the switch input picks +355 ps and to the column reservations +389 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
+| Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 69,124 endpoints fail, worst +105 ps (credit manager pool counts), the offered counts of the input ports +271 ps, the busy flag from the input windows into the idle timer +1,031 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
 | Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, 0 of 10,528 endpoints fail, worst +7 ps into the VC offer registers (`port_q`), which now take the second VC candidate and the refusal | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
-| Setup slack, one crossbar output, link guard and output port (cj_syn_drain, 92,630 cells after repair_design) | no negative slack at 2,604 ps | missed by 46 ps on one pass-through, `link_up_i` to `events_o` against the 520 ps budget of a pass-through, with the link guard's drain hold. Every register path is met, worst +325 ps (`drop_o`) and +436 ps into the output port's expiry flop | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
-| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject, 511,072 cells after repair_design) | no negative slack at 2,604 ps | met into and out of every register, worst +194 ps (`estimate_i` into injection staging), endpoint ejection +414 ps. The 14 failing endpoints (worst -250 ps, total -1,230 ps) are all pass-throughs from the slice's `port_down_i` to its outputs against the 520 ps budget of a pass-through; in the router that input comes from link guard flops | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
-| Setup slack, cj_ugal and one input port (cj_syn_progressive, 84,532 cells after repair_design) | no negative slack at 2,604 ps | met register to register (worst +135 ps at `drop_o`, no register endpoint fails). The 36 failing endpoints are pass-throughs from `port_down_i`, which miss the 520 ps unit budget by up to 288 ps, though in the router that input comes from link guard flops. No slew violation is left after repair, so the slice does not show the router's unbuffered table bits | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
+| Setup slack, one crossbar output, link guard and output port (cj_syn_drain, 92,630 cells after repair_design) | no negative slack at 2,604 ps | missed by 46 ps on one pass-through, `link_up_i` to `events_o` against the 520 ps budget of a pass-through, with the link guard's drain hold. Every register path is met, worst +325 ps (`drop_o`) and +436 ps into the output port's expiry flop. | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
+| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject, 511,072 cells after repair_design) | no negative slack at 2,604 ps | met into and out of every register, worst +194 ps (`estimate_i` into injection staging), endpoint ejection +414 ps. The 14 failing endpoints (worst -250 ps, total -1,230 ps) are all pass-throughs from the slice's `port_down_i` to its outputs against the 520 ps budget of a pass-through; in the router that input comes from link guard flops. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
+| Setup slack, cj_ugal and one input port (cj_syn_progressive, 84,532 cells after repair_design) | no negative slack at 2,604 ps | met register to register (worst +135 ps at `drop_o`, no register endpoint fails). The 36 failing endpoints are pass-throughs from `port_down_i`, which miss the 520 ps unit budget by up to 288 ps, though in the router that input comes from link guard flops. No slew violation is left after repair, so the slice does not show the router's unbuffered table bits. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
 | Setup slack, cj_endpoint (468,979 cells after repair_design), `cfg_i` 350 ps into the cycle | no negative slack at 2,604 ps | met, 0 of 73,219 endpoints fail, worst +93 ps from `cfg_i` (GROUP_COUNT) into the injection stage's Valiant pick. The paths from `cfg_i` reach 9,686 endpoints and none fails, and the fields that may be written under traffic have +815 ps or more (LIFETIME). The next kind is +194 ps from `estimate_i` into injection staging | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
 | Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
 | Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 552,137 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 83,136 endpoints fail, worst +195 ps from `estimate_i` into injection staging, cj_regs registers +350 ps or more, no pass-through, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
-| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not met. xbar4 (12,974 cells, 43 minutes) routed every net with no DRC violation and met setup and hold at both corners (WC setup +276 ps, hold +49 ps, BC setup +408 ps, hold +36 ps). switch_alloc8 (10,776 cells, 43 minutes) and vc_alloc8 (15,999 cells, 83 minutes) routed every net with no DRC violation and met hold at both corners (WC +33 and +57 ps, BC +28 and +37 ps) and setup at BC (+222 and +64 ps), but missed setup at WC by 123 ps (TNS -8,329 ps) and 455 ps (TNS -24,721 ps). macros stopped in detailed placement and xbar8 was not run (see known issues) | `make pnr` |
-| Idle dynamic power with every link asleep, against 50% uniform load (eight-port router, gate-level Icarus replay, OpenSTA report_power at the typical corner) | at most 10% | 1.47% (0.444 mW against 30.19 mW), ideal clock and no wire load | `make power` |
+| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not met. xbar4 (12,974 cells, 43 minutes) routed every net with no DRC violation and met setup and hold at both corners (WC setup +276 ps, hold +49 ps, BC setup +408 ps, hold +36 ps). switch_alloc8 (10,776 cells, 43 minutes) and vc_alloc8 (15,999 cells, 83 minutes) routed every net with no DRC violation and met hold at both corners (WC +33 and +57 ps, BC +28 and +37 ps) and setup at BC (+222 and +64 ps), but missed setup at WC by 123 ps (TNS -8,329 ps) and 455 ps (TNS -24,721 ps). macros stopped in detailed placement and xbar8 was not run (see known issues). Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make pnr` |
+| Idle dynamic power with every link asleep, against 50% uniform load (eight-port router, gate-level Icarus replay, OpenSTA report_power at the typical corner) | at most 10% | 1.47% (0.444 mW against 30.19 mW), ideal clock and no wire load. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make power` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
@@ -95,7 +95,7 @@ protocol) run outside CI.
 | Line and branch coverage of the RTL | at least 90% each | 100% of 2,345 lines and 100% of 987 branches in `rtl/`, 76 of 78 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros and the 4 router_macros runs pass, endpoint_macros 2 of 3 (tablefull fails alike in both variants), endpoint runs with equal seeds print the same output in both | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
-| Gate-level eight-port node (1,359,917 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.7 GB and 2.6 minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it on an otherwise idle machine, and the whole target took 7.3 minutes with the modules in the synthesis cache | `make netlist` |
+| Gate-level eight-port node (1,359,917 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.7 GB and 2.6 minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it on an otherwise idle machine, and the whole target took 7.3 minutes with the modules in the synthesis cache. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass (cj_syn_router8 alone, after the last full run) | `make elab` |
 | CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 43.4 minutes of wall time and 232 of CPU time. That run failed one track_reorder run and group_level tablefull, so its coverage step did not run, and `make coverage` was run on its results afterwards. Both were fixed in the testbench afterwards (a write from before a reset was still held against later writes, and the table-full bound lacked the line that waits for its entry) and rerun alone, but the final tree has not had a whole `.ci/run` | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
