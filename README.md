@@ -113,7 +113,7 @@ testing or reading the RTL, with its reason.
 - cj_dfr has not been timed whole. OpenSTA needed 16.5 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 8.7 million, would need about 28 GB, more than this 24 GB machine has. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
 - The routers' and endpoints' `cfg_i` is timed against an input delay of 350 ps (a cj_regs flop's clock to output and the route across the die), not against real cj_regs flops and wires. Only cj_syn_counters times cj_regs together with an endpoint's configuration loads.
 - The router_level link model drops the sleep acknowledge one edge after `link_up_i` falls, where the link contract has it held low from the cycle `link_up_i` is low. No run depends on that cycle, and the model has not been changed.
-- The wake checks compare each head with the bound only. In the divert runs re-evaluated heads leave three cycles (router_level) or three to four cycles (group_level) inside it, so a fault that delays a wake by up to three cycles still passes. On a copy with the acknowledge seen four cycles late, both divert runs failed.
+- The wake checks compare each head with the bound only. In the divert runs re-evaluated heads leave three cycles inside it, so a fault that delays a wake by up to three cycles still passes. On a copy with the acknowledge seen four cycles late, both divert runs failed.
 - repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model. cj_syn_progressive (cj_ugal and one input port) has no slew violation left after repair, so that slice does not show them.
 - The switch allocator's path hint assumes that a tail at the front of its input leaves in that cycle. While the bellow holds that tail back (the same input receiving a write to its bank every cycle), another head of the same row picks the locked output every cycle and can wait until the tail leaves or it turns urgent after 15 cycles, instead of taking an idle output. Data and order are unaffected, and no test measures the loss.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
