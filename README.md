@@ -91,13 +91,13 @@ protocol) run outside CI.
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
-| Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent, at most two waived | 27 of 30 killed, M014 and M028 proved equivalent, M023 waived with its reason (20 in the last full `.ci/run`, and the seven whose test or line changed after it, M017, M018, M020 and M022 to M026, in a run of those rows alone) | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each | 100% of 2,345 lines and 100% of 987 branches in `rtl/`, 76 of 78 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
+| Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent, at most two waived | 27 of 30 killed, M014 and M028 proved equivalent, M023 waived with its reason, in the last full `.ci/run` | `make mutants`, `make formal` |
+| Line and branch coverage of the RTL | at least 90% each | 100% of 2,414 lines and 100% of 1,017 branches in `rtl/`, 79 of 81 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
-| RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros and the 4 router_macros runs pass, endpoint_macros 2 of 3 (tablefull fails alike in both variants), endpoint runs with equal seeds print the same output in both | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
+| RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros, the 4 router_macros runs and the 3 endpoint_macros runs pass | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
 | Gate-level eight-port node (1,359,917 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.7 GB and 2.6 minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it on an otherwise idle machine, and the whole target took 7.3 minutes with the modules in the synthesis cache. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make netlist` |
-| Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass (cj_syn_router8 alone, after the last full run) | `make elab` |
-| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | 43.4 minutes of wall time and 232 of CPU time. That run failed one track_reorder run and group_level tablefull, so its coverage step did not run, and `make coverage` was run on its results afterwards. Both were fixed in the testbench afterwards (a write from before a reset was still held against later writes, and the table-full bound lacked the line that waits for its entry) and rerun alone, but the final tree has not had a whole `.ci/run` | `.ci/run` |
+| Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass | `make elab` |
+| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | passed in 24.9 minutes of wall time and 145 of CPU time, on an otherwise idle machine | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
 
 ## Known issues
@@ -137,7 +137,6 @@ testing or reading the RTL, with its reason.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
-- CI took 42.5 minutes against its aim of half an hour. The group build takes 809 s of wall time and its longest run (tablefull) 978 s, which grew after the AXI port checker was bound on all 64 AXI ports of the group, and has not been split or shortened.
 - cj_syn_drain, with the link guard's drain hold, misses by 46 ps on its pass-through from `link_up_i` to `events_o` against the 520 ps budget of a pass-through (see the timing table). This has not been fixed, and it has not been checked whether that path ends in a cj_regs counter flop in cj_dfr, where it would have the 1,562 ps budget of an input.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
