@@ -1138,8 +1138,18 @@ peak of 16.4 GB (about 3.4 KB per cell), so that step runs under ``SYN_LOCK``. W
 change to the column buffers mapped and repaired again only cj_column_buffer, cj_xbar_output, cj_crossbar
 and cj_router.
 
-The router meets the clock at the slow corner with ``cfg_i`` arriving 350 ps into the cycle. None of its
-768,596 timed endpoints fails. The worst kind is ``wake_event_o`` (+12 ps), on a path from ``cfg_i`` (see
+With the heads of a VC offered one per cycle, the router (4,337,743 cells from Yosys, 5,014,755 after repair)
+misses on one output and meets on every register. 32 of its 773,636 endpoints fail, all of them
+``wake_event_o``, worst -153 ps. That path starts at bit 646 of the re-evaluation table, one of the unbuffered
+bits of `Buffering`_, and runs through an input's divert decision and its head report, the 64-way OR of the
+busy flag and the output port's wake logic to the port, against the 1,042 ps the constraints leave outside.
+cj_dfr leaves ``wake_event_o`` open, because cj_regs counts wakes from the handshake pins, so in the node the
+path ends nowhere. Every register endpoint meets, the worst being the credit managers' pool counts (+16 ps),
+and from ``cfg_i`` only ``wake_event_o`` fails (-56 ps), the next kind having +215 ps. The figures below, up
+to the end of `Configuration paths`_, are from the run before that change, in which the router met the clock.
+
+Before the change, the router met the clock at the slow corner with ``cfg_i`` arriving 350 ps into the cycle. None of its
+768,596 timed endpoints failed. The worst kind is ``wake_event_o`` (+12 ps), on a path from ``cfg_i`` (see
 `Configuration paths`_), and the next is the pool counts of the credit managers (+100 ps, from the link
 guard's state). The paths from the receive pins through the bank-avoid flags and the grant end at flops that
 the grant only loads or counts:

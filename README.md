@@ -76,7 +76,7 @@ protocol) run outside CI.
 | Accepted throughput of one router, one VC per class | none for one router (reported) | 0.783 flits per port per cycle (0.715 with one head of a VC allocated at a time, 0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
 | Endpoint line rate, one-line bursts (half reads, 16 IDs) at full load with a 400-cycle response path | at least 0.8 of the terminal link bound of the traffic (the 0.8 lines per cycle per master asked for is above that bound) | 0.254 lines per cycle per master, 99.8% of the bound of 0.254, 164 lines in flight per master on average (peak 197), mean latency 647 cycles (0.038 per master and 21 lines in flight before the set-aside writes) | `make test TESTS=endpoint_level` (throughput) |
-| Setup slack, whole cj_router (4,217,612 cells from Yosys, 4,871,365 after repair_design of every module) | no negative slack at 2,604 ps | met: 0 of 768,532 endpoints fail, worst +47 ps (`wake_event_o`), then +105 ps on the credit managers' pool counts; the crossbar's packet numbers, which missed by 79 ps, now have +1,680 ps, and the receive pins through the bank-avoid flag and the grant reach the column reservations with +269 ps | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
+| Setup slack, whole cj_router (4,337,743 cells from Yosys, 5,014,755 after repair_design of every module), `cfg_i` 350 ps into the cycle | no negative slack at 2,604 ps | missed on one output: 32 of 773,636 endpoints fail, all `wake_event_o`, worst -153 ps from bit 646 of the re-evaluation table through an input's divert decision and the busy OR, an output that cj_dfr leaves open. Every register endpoint meets, worst +16 ps (credit manager pool counts). From `cfg_i` only `wake_event_o` fails (-56 ps), the next kind +215 ps. Before the heads of a VC were offered one per cycle the router met, worst +12 ps, and the cfg_i fields written under traffic had +764 ps or more (IDLE_TIME) | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
 | Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 69,124 endpoints fail, worst +105 ps (credit manager pool counts), the offered counts of the input ports +271 ps, the busy flag from the input windows into the idle timer +1,031 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
 | Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, 0 of 10,528 endpoints fail, worst +7 ps into the VC offer registers (`port_q`), which now take the second VC candidate and the refusal | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
 | Setup slack, one crossbar output, link guard and output port (cj_syn_drain, 92,630 cells after repair_design) | no negative slack at 2,604 ps | missed by 46 ps on one pass-through, `link_up_i` to `events_o` against the 520 ps budget of a pass-through, with the link guard's drain hold. Every register path is met, worst +325 ps (`drop_o`) and +436 ps into the output port's expiry flop. | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
@@ -110,6 +110,7 @@ testing or reading the RTL, with its reason.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
 - The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
+- The whole cj_router misses by 153 ps on `wake_event_o`, an output that cj_dfr leaves open (cj_regs counts wakes from the handshake pins). Its path runs from an unbuffered bit of the re-evaluation table through an input's divert decision and the 64-way busy OR. It grew by about 200 ps when the input windows' head flags joined the busy flag. Every register endpoint meets. Removing the output or taking it from a register has not been done.
 - cj_dfr has not been timed whole. OpenSTA needed 16.5 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 8.7 million, would need about 28 GB, more than this 24 GB machine has. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
 - The routers' and endpoints' `cfg_i` is timed against an input delay of 350 ps (a cj_regs flop's clock to output and the route across the die), not against real cj_regs flops and wires. Only cj_syn_counters times cj_regs together with an endpoint's configuration loads.
 - The router_level link model drops the sleep acknowledge one edge after `link_up_i` falls, where the link contract has it held low from the cycle `link_up_i` is low. No run depends on that cycle, and the model has not been changed.
