@@ -35,6 +35,19 @@ module cj_input_cand #(
   logic [NumVcs-1:0][HeadCountWidth-1:0] committed_q;
   logic [NumVcs-1:0][HeadCountWidth-1:0] drawn_q;
 
+  // Events of this cycle by VC
+  logic [NumVcs-1:0]                     offer_here;
+  logic [NumVcs-1:0]                     grant_here;
+  logic [NumVcs-1:0]                     refuse_here;
+  logic [NumVcs-1:0]                     pop_here;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_event
+    assign offer_here[v]  = va_offer_i.valid && va_offer_i.vc == VcWidth'(v);
+    assign grant_here[v]  = va_grant_i.valid && va_grant_i.vc == VcWidth'(v);
+    assign refuse_here[v] = va_refuse_i.valid && va_refuse_i.vc == VcWidth'(v);
+    assign pop_here[v]    = head_grant_i && head_vc_i == VcWidth'(v);
+  end
+
   // Heads in window order. Body flits of the packet in progress sit in front of the first head.
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc
     logic   [   Visible-1:0] is_head;
@@ -91,8 +104,7 @@ module cj_input_cand #(
     entry_t                      first_entry;
     entry_t                      second_entry;
 
-    assign offered = (va_refuse_i.valid && va_refuse_i.vc == VcWidth'(v)) ? drawn_q[v]
-        : committed_q[v];
+    assign offered = refuse_here[v] ? drawn_q[v] : committed_q[v];
     assign after = 2'(found >> offered);
     assign first_entry = found_entry[offered];
     assign second_entry = (offered == HeadCountWidth'(HeadsShown - 1)) ? '0
@@ -109,19 +121,16 @@ module cj_input_cand #(
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      logic                      pop;
       logic [HeadCountWidth-1:0] drawn_kept;
       logic [HeadCountWidth-1:0] committed_kept;
 
-      pop = head_grant_i && head_vc_i == VcWidth'(v);
-      drawn_kept = drawn_q[v] + HeadCountWidth'(va_grant_i.valid && va_grant_i.vc == VcWidth'(v));
-      committed_kept = committed_q[v]
-          + HeadCountWidth'(va_offer_i.valid && va_offer_i.vc == VcWidth'(v));
-      drawn_next[v] = pop ? drawn_kept - 1'b1 : drawn_kept;
-      if (va_refuse_i.valid && va_refuse_i.vc == VcWidth'(v)) begin
+      drawn_kept = drawn_q[v] + HeadCountWidth'(grant_here[v]);
+      committed_kept = committed_q[v] + HeadCountWidth'(offer_here[v]);
+      drawn_next[v] = pop_here[v] ? drawn_kept - 1'b1 : drawn_kept;
+      if (refuse_here[v]) begin
         committed_next[v] = drawn_next[v];
       end else begin
-        committed_next[v] = pop ? committed_kept - 1'b1 : committed_kept;
+        committed_next[v] = pop_here[v] ? committed_kept - 1'b1 : committed_kept;
       end
     end
   end
@@ -155,28 +164,18 @@ module cj_input_cand #(
   default disable iff (!rst_ni);
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_check
-    logic offer_here;
-    logic grant_here;
-    logic refuse_here;
-    logic pop_here;
-
-    assign offer_here  = va_offer_i.valid && va_offer_i.vc == VcWidth'(v);
-    assign grant_here  = va_grant_i.valid && va_grant_i.vc == VcWidth'(v);
-    assign refuse_here = va_refuse_i.valid && va_refuse_i.vc == VcWidth'(v);
-    assign pop_here    = head_grant_i && head_vc_i == VcWidth'(v);
-
     a_drawn_within_committed :
     assert property (drawn_q[v] <= committed_q[v]);
     a_committed_shown :
     assert property (committed_q[v] == '0 || g_vc[v].found[committed_q[v]-1'b1]);
     a_offer_shown :
-    assert property (offer_here |-> va_cand_o[v][0].valid);
+    assert property (offer_here[v] |-> va_cand_o[v][0].valid);
     a_offer_not_refused :
-    assert property (offer_here |-> !refuse_here);
+    assert property (offer_here[v] |-> !refuse_here[v]);
     a_va_grant_committed :
-    assert property (grant_here |-> drawn_q[v] < committed_q[v]);
+    assert property (grant_here[v] |-> drawn_q[v] < committed_q[v]);
     a_head_grant_drawn :
-    assert property (pop_here |-> drawn_q[v] != '0 || grant_here);
+    assert property (pop_here[v] |-> drawn_q[v] != '0 || grant_here[v]);
   end
 `endif
 

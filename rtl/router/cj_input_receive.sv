@@ -74,6 +74,7 @@ module cj_input_receive #(
   logic [   NumVcs-1:0] next_bank_q;
   logic                 accept;
   logic                 preferred_bank;
+  logic                 wanted_bank;
   logic                 arrival_bank;
 
   logic                 rx_valid_q;
@@ -89,13 +90,8 @@ module cj_input_receive #(
   // While the bellow will hold a write, the arrival goes to the other bank if it can. Two
   // interleaved VCs would otherwise write the same bank twice in a row every fourth cycle, and
   // the avoid flag that follows costs a head of the run a cycle.
-  always_comb begin
-    if (bellow_next_valid_i) begin
-      arrival_bank = bank_ready_next_i[!bellow_next_bank_i] ? !bellow_next_bank_i : bellow_next_bank_i;
-    end else begin
-      arrival_bank = bank_ready_next_i[preferred_bank] ? preferred_bank : !preferred_bank;
-    end
-  end
+  assign wanted_bank = bellow_next_valid_i ? !bellow_next_bank_i : preferred_bank;
+  assign arrival_bank = bank_ready_next_i[wanted_bank] ? wanted_bank : !wanted_bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

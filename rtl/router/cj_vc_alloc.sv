@@ -39,7 +39,6 @@ module cj_vc_alloc #(
   logic [NumPorts-1:0][LengthWidth-1:0] offer_length_q;
 
   logic [NumPorts-1:0]                  grant_valid_q;
-  logic [NumPorts-1:0][    VcWidth-1:0] grant_vc_q;
 
   // Last decision per input, and whether the offer now under decision is a follower
   logic [NumPorts-1:0]                  decided_q;
@@ -267,7 +266,6 @@ module cj_vc_alloc #(
     end
 
     logic               valid_q;
-    logic [VcWidth-1:0] vc_q;
     logic               live_q;
     logic [VcWidth-1:0] live_vc_q;
 
@@ -276,14 +274,6 @@ module cj_vc_alloc #(
         valid_q <= 1'b0;
       end else begin
         valid_q <= granted != '0;
-      end
-    end
-
-    always_ff @(posedge slice_clk_i[i] or negedge rst_ni) begin
-      if (!rst_ni) begin
-        vc_q <= '0;
-      end else if (granted != '0) begin
-        vc_q <= offer_vc_q[i];
       end
     end
 
@@ -300,7 +290,6 @@ module cj_vc_alloc #(
     end
 
     assign grant_valid_q[i]     = valid_q;
-    assign grant_vc_q[i]        = vc_q;
     assign decided_q[i]         = live_q;
     assign decided_vc_q[i]      = live_vc_q;
 
@@ -308,7 +297,7 @@ module cj_vc_alloc #(
     assign va_refuse_o[i].vc    = decided_vc_q[i];
 
     assign va_grant_o[i].valid  = grant_valid_q[i];
-    assign va_grant_o[i].vc     = grant_vc_q[i];
+    assign va_grant_o[i].vc     = decided_vc_q[i];
 
     // Offer under decision, which switch allocation may pick speculatively
     assign va_offer_o[i].valid  = live != '0;
@@ -366,7 +355,7 @@ module cj_vc_alloc #(
     assert property (refused[i] |-> g_grant[i].live == '0);
     a_follower_after_grant :
     assert property (offer_valid_q[i] && follower_q[i] && !refused[i] |-> grant_valid_q[i]
-        && grant_vc_q[i] == offer_vc_q[i]);
+        && decided_vc_q[i] == offer_vc_q[i]);
     a_refuse_after_live :
     assert property (va_refuse_o[i].valid |-> $past(
         va_offer_o[i].valid
