@@ -92,12 +92,12 @@ protocol) run outside CI.
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
 | Mutants (deliberate one-line test bugs) | every mutant killed or proved equivalent, at most two waived | 27 of 30 killed, M014 and M028 proved equivalent, M023 waived with its reason, in the last full `.ci/run` | `make mutants`, `make formal` |
-| Line and branch coverage of the RTL | at least 90% each | 100% of 2,414 lines and 100% of 1,017 branches in `rtl/`, 79 of 81 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90% each | 100% of 2,401 lines and 100% of 1,013 branches in `rtl/`, 79 of 81 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros, the 4 router_macros runs and the 3 endpoint_macros runs pass | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
 | Gate-level eight-port node (1,359,917 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.7 GB and 2.6 minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it on an otherwise idle machine, and the whole target took 7.3 minutes with the modules in the synthesis cache. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass | `make elab` |
-| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | passed in 24.9 minutes of wall time and 145 of CPU time, on an otherwise idle machine | `.ci/run` |
+| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | passed in 24.9 minutes of wall time and 145 of CPU time on an otherwise idle machine, and again in 19.1 minutes after the last RTL change | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
 
 ## Known issues
