@@ -22,7 +22,7 @@ module cj_syn_drain #(
     output logic committed_o,
     output logic pending_o,
     output logic drop_o,
-    output logic [4:0] events_o
+    output logic [3:0] events_o
 );
 
   cj_pkg::flit_t column_flit;
@@ -81,12 +81,11 @@ module cj_syn_drain #(
       .sleep_ack_i  (sleep_ack_i),
       .link_up_i    (link_up_i),
       .flit_event_o (events_o[0]),
-      .wake_event_o (events_o[1]),
-      .sleep_event_o(events_o[2]),
+      .sleep_event_o(events_o[1]),
       .active_o     (port_active)
   );
 
-  assign events_o[3] = column_active || guard_active;
-  assign events_o[4] = port_active;
+  assign events_o[2] = column_active || guard_active;
+  assign events_o[3] = port_active;
 
 endmodule

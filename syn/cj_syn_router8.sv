@@ -49,7 +49,6 @@ module cj_syn_router8 #(
       .flit_in_event_o (),
       .flit_out_event_o(),
       .sleep_event_o   (),
-      .wake_event_o    (),
       .conflict_event_o(),
       .drop_event_o    (),
       .discard_event_o (),

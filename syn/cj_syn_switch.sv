@@ -290,7 +290,7 @@ module cj_syn_switch #(
   logic                [    NumVcs-1:0][CountWidth-1:0] used;
   logic                                                 credit_idle;
   logic                                                 guard_drop;
-  logic                [           2:0]                 port_events;
+  logic                [           1:0]                 port_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar r = 0; r < NumRows; r++) begin : g_column
@@ -391,8 +391,7 @@ module cj_syn_switch #(
       .sleep_ack_i  (tx_sleep_ack_i),
       .link_up_i    (output_link_up_i),
       .flit_event_o (port_events[0]),
-      .wake_event_o (port_events[1]),
-      .sleep_event_o(port_events[2]),
+      .sleep_event_o(port_events[1]),
       .active_o     (port_active)
   );
 

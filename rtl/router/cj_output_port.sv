@@ -24,7 +24,6 @@ module cj_output_port #(
     input  logic                           sleep_ack_i,
     input  logic                           link_up_i,
     output logic                           flit_event_o,
-    output logic                           wake_event_o,
     output logic                           sleep_event_o,
     output logic                           active_o
 );
@@ -168,11 +167,10 @@ module cj_output_port #(
     end
   end
 
-  // The events are decoded in the cycle of the change rather than registered, because a
+  // The sleep event is decoded in the cycle of the change rather than registered, because a
   // registered pulse needs one more clock edge to clear, which would open the gate in a
   // cycle with no event once the link sleeps.
   assign sleep_req_o = sleep_req_q;
-  assign wake_event_o = sleep_req_q && hold_awake && sleep_ack_i;
   assign sleep_event_o = sleep_ack_i && !sleep_ack_q && link_up_i;
 
   // Clock enable, low once the port sleeps or waits with its timer armed. We form it from the

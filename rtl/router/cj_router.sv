@@ -27,7 +27,6 @@ module cj_router #(
     output logic [NumPorts-1:0] flit_in_event_o,
     output logic [NumPorts-1:0] flit_out_event_o,
     output logic [NumPorts-1:0] sleep_event_o,
-    output logic [NumPorts-1:0] wake_event_o,
     output logic [NumPorts-1:0] conflict_event_o,
     output logic [NumPorts-1:0] drop_event_o,
     output logic [NumPorts-1:0] discard_event_o,
@@ -332,7 +331,6 @@ module cj_router #(
         .sleep_ack_i  (tx_sleep_ack_i[p]),
         .link_up_i    (link_up_i[p]),
         .flit_event_o (flit_out_event_o[p]),
-        .wake_event_o (wake_event_o[p]),
         .sleep_event_o(sleep_event_o[p]),
         .active_o     (port_active[p])
     );

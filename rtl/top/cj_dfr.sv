@@ -69,7 +69,6 @@ module cj_dfr #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [NumPorts-1:0]                                  router_link_ready;
   logic        [NumPorts-1:0]                                  sleep_event;
-  logic        [NumPorts-1:0]                                  wake_event;
   logic        [NumPorts-1:0][Cfg.num_vcs-1:0][CountWidth-1:0] credit_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -91,7 +90,6 @@ module cj_dfr #(
       .flit_in_event_o (flit_in_event),
       .flit_out_event_o(flit_out_event),
       .sleep_event_o   (sleep_event),
-      .wake_event_o    (wake_event),
       .conflict_event_o(conflict_event),
       .drop_event_o    (drop_event),
       .discard_event_o (discard_event),

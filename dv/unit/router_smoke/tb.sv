@@ -21,7 +21,6 @@ module tb;
   logic [NumPorts-1:0] flit_in_event;
   logic [NumPorts-1:0] flit_out_event;
   logic [NumPorts-1:0] sleep_event;
-  logic [NumPorts-1:0] wake_event;
   logic [NumPorts-1:0] conflict_event;
   logic [NumPorts-1:0] drop_event;
   logic [NumPorts-1:0] discard_event;
@@ -45,7 +44,6 @@ module tb;
       .flit_in_event_o (flit_in_event),
       .flit_out_event_o(flit_out_event),
       .sleep_event_o   (sleep_event),
-      .wake_event_o    (wake_event),
       .conflict_event_o(conflict_event),
       .drop_event_o    (drop_event),
       .discard_event_o (discard_event),
@@ -294,17 +292,20 @@ module tb;
   endtask
 
   // Outputs, credits and the downstream credit lanes
+  // A wake is a fall of the sleep request while the acknowledge is high, as WAKES counts it
   task automatic monitor();
+    logic [NumPorts-1:0] sleep_req_seen = '0;
     forever begin
       #1;
       for (int o = 0; o < NumPorts; o++) begin
         if (tx_flit[o].valid && link_up[o]) check_output(o);
         if (rx_credit[o].valid) credits_back[o]++;
         if (sleep_event[o]) sleeps_seen++;
-        if (wake_event[o]) wakes_seen++;
+        if (sleep_req_seen[o] && !sleep_req[o] && sleep_ack[o]) wakes_seen++;
         if (drop_event[o]) drops_seen++;
         if (discard_event[o]) drops_seen++;
       end
+      sleep_req_seen = sleep_req;
       for (int o = 0; o < NumPorts; o++) begin
         tx_credit[o] = '0;
         if (credit_due[o].size() != 0 && credit_due[o][0] <= cycle) begin
