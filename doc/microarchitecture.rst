@@ -108,9 +108,11 @@ open the gate for every draw as well.
 
 The reservation is one whole packet per VC, where the requirements give one flit, because a cut-through head
 needs room for its whole packet before it leaves. With one reserved flit a VC would wait for pool space held
-by packets of lower-ranked VCs, which brings back a cyclic dependency. The first build used wormhole switching
-with an output VC held from VC grant to tail grant. Under minimal routing a link carries about one VC per
-class, so every output acted as two single servers and one router saturated at 0.49 flits per port and cycle.
+by packets of lower-ranked VCs, which brings back a cyclic dependency. We switch whole packets because
+under minimal routing a link carries about one VC per class. With wormhole switching, where a packet holds
+its output VC from VC grant to tail grant, every output acts as two single servers. A wormhole version of
+the router was measured in the router throughput test with one VC per class, and it saturated at 0.49 flits
+per port and cycle.
 
 A flit enters a column buffer already owning its downstream slot, and column buffers always drain once the
 link is up and awake. The column slots of a packet are reserved at its head's switch grant through
@@ -257,7 +259,7 @@ The receive stage also steers by the bellow. While the bellow will hold a write 
 arriving flit goes to the other bank if that bank has a free slot, so avoid is raised only when one bank is
 full. Without this, two VCs whose heads arrive alternately each alternate their own banks, which gives the
 buffer the bank pattern 0, 0, 1, 1. At an 8-cycle hop each read then meets a write of its own bank, the
-bellow fills on every second cycle and cannot drain, and every fourth head lost a cycle to avoid. One VC
+bellow fills on every second cycle and cannot drain, and every fourth head would lose a cycle to avoid. One VC
 streaming alone alternates anyway, and the steering never changes its banks.
 
 Route computation
@@ -387,7 +389,7 @@ where the rank-5 head has none, so only the rank-9 head survives. The target por
 one-hot in the same way, so the ready check and the draw are selects rather than decoders.
 
 cj_age_arb is a common arbiter cell for N requesters (a parameter, 4 by default) with a combinational grant
-and a registered round-robin pointer. No block of cj_dfr instantiates it today, and only the common_arb unit
+and a registered round-robin pointer. No block of cj_dfr instantiates it, and only the common_arb unit
 test and the file lists of two formal mutant miters (switch allocator and initiator) read it.
 
 =================  ====  ===============  =================================================================
@@ -555,9 +557,9 @@ Same-line writes
 A line request waits one cycle in a decide register (cj_ep_request) between the split and the tracking
 table. As a write enters, we check it for an older write of its ID to its line, and in the next cycle it takes
 its entry either way. A clear write goes to the packet queue, and a write that may conflict is set aside in
-a FIFO of 8 packets (cj_ep_hold), so only that write waits. An earlier version stopped the whole line stream
-behind such a write until the older one completed, which held a master to 18 to 23 lines in flight at any
-latency in the group runs.
+a FIFO of 8 packets (cj_ep_hold), so only that write waits. Stopping the whole line stream behind such a
+write until the older one completes was measured in the group runs, and it held a master to 18 to 23 lines
+in flight at any latency.
 
 The check works on signatures, the 8-bit AXI ID and a 16-bit XOR fold of the line address. Every tracking
 entry has a valid bit and a signature in flops (512 x 25 bits). The valid bit is set when a write goes to the
@@ -580,11 +582,11 @@ stream stops there.
 The two searches, for the stream head and the next FIFO head, are 512 parallel compares of 25 bits each,
 each reduced by one OR tree. Both start from flops (the split's line register and the FIFO) and end in flops (the
 decide register's conflict flag and the head's clear flag), so neither is on the allocation path. In a
-synthesis of cj_ep_request alone (``make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f``) they end
-at +1,202 ps and +1,263 ps. They also make the request side large. It has 155,520 cells after repair, most
-of them in the two searches and the 512 x 25 signature flops. Keeping the index of the one valid
-entry that blocks a set-aside write, instead of searching again for the head, would remove the second
-search.
+synthesis of cj_ep_request alone (``make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f``) those two
+flops have +1,256 ps and +1,263 ps. The searches also make the request side large. It has 155,474 cells
+after repair, most of them in the two searches and the 512 x 25 signature flops. Keeping the index of the
+one valid entry that blocks a set-aside write, instead of searching again for the head, would remove the
+second search.
 
 A set-aside write is marked held in the tracking table (``held_q``). A held entry counts as not waiting for
 the response check and for the timeout sweep, so it neither takes a response nor times out. At the release
@@ -820,8 +822,7 @@ with Yosys, buffers and sizes every module with OpenROAD's ``repair_design``, an
 with OpenSTA at the slow corner (RVT, SS) against the 2,604 ps clock. Yosys reads the RTL with read_slang
 and ``SYNTHESIS`` defined, so the RAM wrappers and the clock gate pick their macro and cell versions.
 read_slang writes one module per instance, and ``syn/dedup.py`` merges the copies that are identical once
-their children are merged. The 1,731 module instances of cj_router come down to 98 distinct modules, and
-the 2,428 of cj_dfr to 175. ``SYN_PARAMS`` sets top parameters of a unit timed alone, for example
+their children are merged. ``SYN_PARAMS`` sets top parameters of a unit timed alone, for example
 ``SYN_PARAMS=PortIndex=23`` for an input port with the 512-flit buffer.
 
 =============================================  ============  ==================================================
@@ -856,31 +857,27 @@ Source locations are left out of the hash, and the names that read_slang numbers
 and its parents again. Several build folders can share one cache, and two runs can fill it at the same time.
 
 abc is given the driving cell and load of the flow (BUFx2 and 3.9 fF), so it buffers and sizes inside each
-module. Its choices depend on the names Yosys generates, which in one Yosys run for the whole design are
-numbered across all modules. So the per-module netlist is not identical to the one a single run gives,
-although the steps are the same. For cj_router the single run gave 4,222,344 cells and the per-module runs
-4,217,415 (0.1% fewer). 12 of the 98 modules came out with the same cells, and the others differ by up to
-4% (cj_sa_input_pick, 1,012 against 1,051 cells). The single run took 13 minutes on one core and 2.0 GB. The
-per-module runs took 14 minutes with five at a time and 1.3 GB at most for one run, because cj_vc_alloc
-alone takes that long. The machine was heavily loaded in both runs.
+module. Its choices depend on the names Yosys generates, which a single Yosys run of the whole design
+numbers across all modules. A module's netlist can therefore differ by a few cells from the one a single
+run would give, although the steps are the same.
 
 Buffering
 ~~~~~~~~~
 
-OpenROAD holds about 5 KB per cell of a flat netlist, so the router (4.2 million cells) does not fit in one
-run on a 24 GB machine. ``syn/repair.tcl`` repairs each distinct module in its own OpenROAD run instead,
-children before parents, with the flow's settings: the cells and macros with their LEF views, the
-platform's wire RC and ``dont_use`` list (the x1p, xp, SDF and ICG cells), one tie cell per load
-(``repair_tie_fanout``) and ``repair_design -pre_placement``, which buffers by gain. The cells set no
-fanout limit. Nothing is placed, so wires have no length and the wire RC does not enter the figures.
+OpenROAD keeps the whole flat netlist of a run in memory, and the router is too large for one run on a
+24 GB machine. ``syn/repair.tcl`` therefore repairs each distinct module in its own OpenROAD run, children
+before parents, with the flow's settings: the cells and macros with their LEF views, the platform's wire RC
+and ``dont_use`` list (the x1p, xp, SDF and ICG cells), one tie cell per load (``repair_tie_fanout``) and
+``repair_design -pre_placement``, which buffers by gain. The cells set no fanout limit. Nothing is placed,
+so wires have no length and the wire RC does not enter the figures.
 
 Each child enters its parent's run as a cell, so the parent's run buffers the nets that join child
-instances as a flat run would (a credit manager's ``can_send`` into 197 loads of the switch allocator, for
-example). The cell's Liberty view gives every input the capacitance it loads in the child's repaired
-netlist and lets every output drive like a BUFx2, the cell the SDC puts on the far side of a port. Its LEF
-view is a bare abstract with the child's pins. OpenSTA's ``write_timing_model`` gives exact arcs, but it
-took half of every module run on the input ports and its time grows with the inputs times the module's
-size, and the parent's repair only needs loads and drive. A few details keep the pieces consistent:
+instances as a flat run would (a credit manager's ``can_send`` into the switch allocator, for example). The
+cell's Liberty view gives every input the capacitance it loads in the child's repaired netlist and lets
+every output drive like a BUFx2, the cell the SDC puts on the far side of a port. Its LEF view is a bare
+abstract with the child's pins. OpenSTA's ``write_timing_model`` would give exact arcs, but its run time
+grows with the inputs times the module's size, and the parent's repair needs only loads and drive. A few
+details keep the pieces consistent:
 
 - Module inputs are driven by BUFx2 and outputs loaded with 3.9 fF, as in ``syn/cj_dfr.sdc``. The real load
   of an output is seen and buffered in the parent.
@@ -896,51 +893,49 @@ the joined netlist differs from the sum over the module runs. Repairs are cached
 the module's mapped netlist and its children's repairs.
 
 Clocks are ideal and only data pins are timed. The reset is false-pathed and recovery and removal checks are
-off, because the reset tree is not buffered yet. Every input and output has 1,042 ps (40% of the cycle)
-outside the block, which leaves 1,562 ps from a pin to the first flop and 520 ps for a path that passes
-from an input straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed alone.
-It is driven by the cj_regs flops in cj_dfr, so we give it 350 ps: about 100 ps for the flop's clock to
-output into a buffered load and 250 ps for the route from cj_regs to the farthest port of the router. The
-layout constraints use the same figure.
+off, because the reset tree is not buffered before placement. Every input and output has 1,042 ps (40% of
+the cycle) outside the block, which leaves 1,562 ps from a pin to the first flop and 520 ps for a path that
+passes from an input straight to an output. The one exception is ``cfg_i`` of a router or endpoint timed
+alone. It is driven by the cj_regs flops in cj_dfr, so we give it 350 ps: about 100 ps for the flop's clock
+to output into a buffered load and 250 ps for the route from cj_regs to the farthest port of the router.
+The layout constraints use the same figure.
 
 Reports
 ~~~~~~~
 
 Flops are named after the register bit they hold (``stage_group_q[3]_reg``), and the endpoints of one
-register or port bus, over every bit and instance index, form a kind. The report lists the worst slack and
-the failing count of every kind and the worst path of the 60 worst kinds, because a plain list of the worst
-endpoints was filled by one wide bus. It also lists every pair of input and output buses joined by a
-combinational path, with its worst slack. ``syn/summary.py`` prints the repair counts, the worst and total
-negative slack, the failing endpoints, the 30 worst kinds with the modules where their worst paths start and
-end, and those kinds grouped by start and end module with the pins of the worst path. It also lists the
-nets in every parent that join child instances, with their fanout and worst slew before and after the
-parent's repair. For the max-slew violations of the joined netlist it finds the pin that drives each
-violating net, its leaf loads and their capacitance, and sorts the nets into those driven from a pin that
-violates too, those that leave the driver's module and would be within the limit if a BUFx2 drove them (as
-the parent's repair assumed), those that would not, and those that stay inside one module. It writes the
-kinds and groups as a table to ``summary.md`` in the build folder.
+register or port bus, over every bit and instance index, form a kind. The report gives the worst slack and
+the failing count of every kind and the worst path of the 60 worst kinds, so that one wide failing bus does
+not fill it alone, and every pair of input and output buses joined by a combinational path with its worst
+slack. The kinds mix every start point, so the paths from ``cfg_i`` get a section of their own, with the
+worst slack, the endpoints reached and the failing count of every kind they reach and the worst such path in
+full. A top without ``cfg_i`` ports (cj_dfr) says so in that section.
 
-The kinds mix every start point, so the paths that start at ``cfg_i`` get a section of their own. For
-every kind that the ``cfg_i`` ports reach, it gives the worst slack of a path from ``cfg_i``, the number of
-endpoints reached and the number failing, followed by the worst of those paths in full. A top without
-``cfg_i`` ports (cj_dfr) says so in that section.
-
-The summary fails when the report, a section, a count or the list of joining nets is missing, when a path or
-a line of the ``cfg_i`` section cannot be parsed, when the ``cfg_i`` counts do not add up or its worst path
-disagrees with its kinds, when the slew trace does not account for every violating pin or when OpenSTA
+``syn/summary.py`` prints the repair counts, the worst and total negative slack, the failing endpoints and
+the 30 worst kinds with the modules where their worst paths start and end, and writes them as tables to
+``summary.md`` in the build folder. It also lists the nets in every parent that join child instances, with
+their fanout and worst slew before and after the parent's repair. Every max-slew violation of the joined
+netlist is traced to the pin that drives its net, and the nets are sorted into those driven from a pin that
+violates too, those that leave the driver's module and would or would not be within the limit if a BUFx2
+drove them (as the parent's repair assumed), and those that stay inside one module. The summary fails when
+the report, a section, a count or the list of joining nets is missing or cannot be parsed, when the counts
+of a section do not add up, when the slew trace does not account for every violating pin or when OpenSTA
 reported an error.
 
 Every step writes its wall time and peak memory to ``times.txt`` in the build folder, and
 ``repair_modules.txt`` gives each module's cells, area, violations, run time and memory.
 ``SYN_TIMING_ONLY=1`` repeats the repair and timing on the netlist of an earlier run, which takes no time
 for the modules found in the cache. ``SYN_LOCK`` names a lock file that the OpenSTA step takes with
-``flock``, so the 15 GB of a whole-router run do not meet another large job (the wall time of that step in
-``times.txt`` then includes the wait). To time a branch of the router
-again with the modules of earlier runs::
+``flock``, so that the step of a whole-router run (see `Router timing`_) does not meet another large job.
+The wall time of that step in ``times.txt`` then includes the wait. To time a branch of the router again
+with the modules of earlier runs::
 
    make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f BUILD=/path/to/build SYN_CACHE=/path/to/cache \
      SYN_LOCK=/path/to/lock
 
+Figures on a path that the report does not list come from an OpenSTA query on the repaired netlist of the
+same run (``find_timing_paths`` from the flops or pins of one unit to those of another, or from the bits of
+one ``cfg_i`` field).
 
 Gate-level netlist
 ~~~~~~~~~~~~~~~~~~
@@ -950,10 +945,9 @@ joined netlist (``SYN_MAP_ONLY=1`` of ``syn/synth.sh``), without repair or timin
 ``cells.txt`` (cells and macros of the whole hierarchy) and fails when an instance is neither an ASAP7
 cell, one of the four macros nor a module of the netlist. The top needs a configuration of its own, so
 ``dv/netlist/netlist_node.sv`` wraps cj_dfr at the eight-port size of ``cj_test_cfg_pkg::EightPortCfg`` with
-packed ports. ``make netlist`` synthesizes it this way and simulates it (see the test plan).
-``syn/cj_syn_router8.sv``, the eight-port router of ``make power``, does the same for cj_router alone (534,561
-cells, 4 fakeram7_256x256, 12 fakeram7_64x256 and 24 fakeregfile_128x64), and the product-size router, whose
-ports are packed already, needs no wrapper::
+packed ports. ``make netlist`` synthesizes it this way and simulates it, and ``make power`` synthesizes
+``syn/cj_syn_router8.sv``, the eight-port router alone, through the full flow (see the test plan). The
+product-size router, whose ports are packed already, needs no wrapper::
 
    syn/netlist.sh build/router_netlist cj_syn_router8 syn/slices.f
    syn/netlist.sh build/router_netlist cj_router rtl/router.f
@@ -963,91 +957,86 @@ Timing across units
 
 A unit timed alone gives its ports the 40% budget whatever drives them. Where that says too little, we time
 a slice of the design with the real logic on both sides. The slices are small wrappers in ``syn/``, listed
-with the RTL in ``syn/slices.f``:
+with the RTL in ``syn/slices.f``, and each is timed with ``make synth SYN_TOP=<slice>
+SYN_FILES=syn/slices.f``:
 
 =======================  =====================================================================================
 Wrapper                  Contents
 =======================  =====================================================================================
+``cj_syn_switch``        both allocators between one row of real input ports (ports 8 to 11) and one real
+                         output (its crossbar column, credit manager, link guard and output port, port 8),
+                         behind the router's clock gates. The rest of the router is stood in for by flops,
+                         which is what drives and samples these signals in the router.
+``cj_syn_alloc``         cj_vc_alloc with the credit managers of all 32 outputs, from the ready bits through
+                         the VC output pick and the draw back into the counters, with every allocator slice
+                         and credit manager behind a clock gate enabled as in the router.
+``cj_syn_drain``         one crossbar output, its link guard and its output port, from the column buffers
+                         through the packet drain into the transmit register.
+``cj_syn_progressive``   cj_ugal and ``Ports`` input ports from ``FirstPort`` (default one port, port 8), with
+                         the re-evaluation table of cj_ugal on ``reeval_i``.
+``cj_syn_inject``        one cj_endpoint and the input port of its terminal (router port 0), joined as in
+                         cj_dfr, so the endpoint's injection flops drive the input port's receive logic.
 ``cj_syn_counters``      one cj_endpoint and cj_regs. The endpoint's event flops drive the counter inputs of
                          all eight terminals, so the shared sums and the interrupt logic see flops on every
                          input, and cj_regs drives the endpoint's ``cfg_i``.
-``cj_syn_progressive``   cj_ugal and ``Ports`` input ports from ``FirstPort`` (default one port, port 8), with
-                         the re-evaluation table of cj_ugal on ``reeval_i``.
-``cj_syn_drain``         one crossbar output, its link guard and its output port, from the column buffers
-                         through the packet drain into the transmit register.
-``cj_syn_inject``        one cj_endpoint and the input port of its terminal (router port 0), joined as in
-                         cj_dfr, so the endpoint's injection flops drive the input port's receive logic.
 =======================  =====================================================================================
 
-The counters and progressive slices meet the clock register to register with room to spare. Their figures
-below come from the earlier flow, which repaired the flat netlist in one OpenROAD run, and the counters rows
-were taken before the endpoint's cut-through change. They come from ``make synth SYN_FILES=syn/slices.f``
-with ``SYN_TOP`` set to the wrapper, and the slack of the named paths from an OpenSTA query on its repaired
-netlist:
+No slice has a max-slew or max-capacitance violation left after repair, and their other figures are:
+
+======================  =================  =========  =======  ===============================================
+Slice                   Cells              Endpoints  Failing  Worst slack
+======================  =================  =========  =======  ===============================================
+``cj_syn_switch``       507,825 / 613,672  69,028     0        +102 ps, pool counts of the credit manager
+``cj_syn_alloc``        253,990 / 299,098  10,432     7        -7 ps, VC offer registers from ``cand_i``
+``cj_syn_drain``        81,959 / 92,655    18,089     1        -44 ps, ``link_up_i`` to the column and guard
+                                                               enable (``events_o``), a pass-through
+``cj_syn_progressive``  74,895 / 87,516    8,763      36       -500 ps, ``port_down_i`` to ``avoid_valid_o``,
+                                                               a pass-through
+``cj_syn_inject``       438,837 / 514,084  78,752     36       -506 ps, ``port_down_i`` to ``avoid_valid_o``,
+                                                               a pass-through
+``cj_syn_counters``     465,332 / 552,069  83,136     0        +195 ps, ``estimate_i`` into injection staging
+======================  =================  =========  =======  ===============================================
+
+Cells are given from Yosys and after repair. The failures of the drain, progressive and injection slices are
+all paths from an input pin straight to an output pin, judged against the 520 ps pass-through budget. In the
+progressive and injection slices every one of the 36 starts at ``port_down_i``. In the router that input
+comes from the link-state flops of the router and the outputs go to flops of the allocators and the power
+manager, so those paths are timed whole only in the router run (see `Router timing`_). The worst register
+endpoint of the progressive slice has +426 ps (from ``port_down_i`` into the input list), and that of the
+injection slice +90 ps (from ``cfg_i`` into the endpoint's Valiant pick). The drain slice is described under `Output side timing`_ and the
+allocation slice under `Allocation timing`_.
+
+The paths that join the units, from an OpenSTA query on each repaired netlist:
 
 ===========================================================  ===========  ========  =========
 Path                                                         Slice        Arrival   Slack
 ===========================================================  ===========  ========  =========
-endpoint event flop to the route-drop sum register           counters     1,005 ps  +1,590 ps
-endpoint event flop to its own counter                       counters     732 ps    +1,838 ps
-cj_regs configuration flops to the endpoint's route pick     counters     2,216 ps  +369 ps
-estimate flops to the re-evaluation table of cj_ugal         progressive  1,086 ps  +1,479 ps
-cj_ugal table through cj_progressive to the input list       progressive  1,055 ps  +1,540 ps
-cj_ugal table through cj_progressive to ``rx_head_ports_o``  progressive  907 ps    +655 ps
-``link_up_i`` through the input port to ``active_o``         progressive  1,327 ps  +235 ps
+endpoint event flop to the route-drop sum register           counters     1,189 ps  +1,395 ps
+cj_regs ``GROUP_COUNT`` flop to the endpoint's Valiant pick  counters     2,251 ps  +334 ps
+``sleep_ack_i`` to the sleep time base of cj_regs            counters     2,220 ps  +350 ps
+estimate flops to the re-evaluation table of cj_ugal         progressive  1,043 ps  +1,526 ps
+cj_ugal table through cj_progressive to the input list       progressive  1,127 ps  +1,469 ps
+cj_ugal table through cj_progressive to ``rx_head_ports_o``  progressive  977 ps    +585 ps
+endpoint injection flops to the input port                   injection    490 ps    +2,076 ps
+input port credit flops to the endpoint's credit manager     injection    1,083 ps  +1,487 ps
 ===========================================================  ===========  ========  =========
 
-On the same RTL the configuration path had +439 ps in the endpoint timed alone with ``cfg_i`` at the clock
-edge, so in the slice the clock-to-output of the cj_regs flops and their buffering cost 70 ps. The slice has
-no wires, so the route from cj_regs across the die is not in that figure, and the constraints allow 350 ps
-for both. The worst path left in the counters slice starts at a pin that keeps its unit budget,
-``sleep_ack_i`` into the sleep time base of cj_regs (+250 ps). Before the re-evaluation table held the compare
-results, the two progressive paths reached the input list at 1,422 ps and the head report at 1,168 ps.
-
-In the slice the table of cj_ugal feeds one input port, and in the router it feeds 23. With four ports
-(``SYN_PARAMS=Ports=4``) the head report arrives at 939 ps and the input list at 1,092 ps, and a tree for 23
-ports needs about one buffer stage more.
-
-The slack of the two paths that leave the slice is taken against the output budget, which is far from what
-the router puts behind them. ``rx_head_ports_o`` goes into a 32-input OR per output, then the busy input of
-the output port and its clock enable (267 ps in cj_output_port timed alone), and one OR in the power manager
-to the enable of the output clock gate. The ICG cell (ICGx1) wants its enable 55 to 155 ps before the clock,
-depending on the slews. Adding up these pieces puts the enable near 1,400 ps, more than 1,000 ps before the
-gate needs it. ``link_up_i`` comes from a pin of cj_dfr, and the input port's ``active_o`` meets only one OR
-before the input clock gate, so that enable also arrives near 1,400 ps.
-
-The counters, drain and injection slices were timed again with the per-module flow on the current RTL.
-Every register endpoint meets the clock in all three. Only pass-throughs fail, judged against the 520 ps
-unit budget:
-
-=============  =================  ==============  ==========================  =====================================
-Slice          Cells              Worst register  Register into the far unit  Failing pass-throughs
-=============  =================  ==============  ==========================  =====================================
-counters       333,112 / 395,301  +195 ps         event flop to route-drop    none
-                                                  sum +1,395 ps
-drain          81,885 / 92,569    +546 ps         transmit register +703 ps   ``time_i`` to ``events_o`` (-460 ps)
-injection      303,682 / 353,992  +194 ps         input port +2,137 ps,       ``port_down_i`` to ``active_o``
-                                                  credits back +1,457 ps      (-560 ps), ``avoid_valid_o`` (-508 ps),
-                                                                              ``conflict_o`` (-286 ps) and
-                                                                              ``avoid_bank_o`` (-210 ps)
-=============  =================  ==============  ==========================  =====================================
-
-Cells are given from Yosys and after repair. The slices have 60,814, 18,111 and 55,904 timed endpoints.
-The injection path runs from the endpoint's ``tx_flit_o`` flops into the receive registers of the input
-port, and the credits from the input port's ``credit_q`` into the endpoint's credit manager. The register
-figures come from an OpenSTA query on each repaired netlist (``report_checks -through`` the joining pins). The worst register endpoint of the drain slice is the idle timer of the output port behind
-``time_i``, and that of the injection slice is the endpoint's inject stage behind ``estimate_i``. In the
-router ``port_down_i`` comes from link-state flops and the four outputs go to flops of the allocators and
-the power manager, so those paths are timed whole only in the router run below.
+The configuration path is the one that the 350 ps of ``cfg_i`` stands for. In the endpoint timed alone the
+same path reaches the same flop at 2,492 ps with ``cfg_i`` arriving at 350 ps (see `Endpoint timing`_), so
+in the slice the clock-to-output of the cj_regs flop and its buffering take about 110 ps. The slice has no
+wires, so the route from cj_regs across the die is not in that figure, and the constraints allow 350 ps for
+both. ``sleep_ack_i`` keeps its unit budget in the slice, and the head report ``rx_head_ports_o`` is judged
+against the output budget, which is far from what the router puts behind it. The router run times that path
+whole, through the busy OR to the output clock gates.
 
 Endpoint timing
 ~~~~~~~~~~~~~~~
 
 Every AXI output of cj_endpoint leaves from a flop, AWREADY and ARREADY through the ENABLE gate below (see
 `Request side and tracking table`_, `Reorder buffer`_ and `Target side`_). So do ``tx_flit_o``,
-``rx_credit_o`` and the event outputs, and a cluster and its memory can be wired to the endpoint directly. ``drained_o`` is decoded from flops of the three sections
-and depends on no input. The report of the endpoint lists one pair of buses that are still joined by a
-combinational path:
+``rx_credit_o`` and the event outputs, so a cluster and its memory can be wired to the endpoint directly.
+``drained_o`` is decoded from flops of the three sections and depends on no input. One pair of buses is
+still joined by a combinational path:
 
 ===========================  ===========  ===========================================================
 Path                         Slack        Reason
@@ -1059,23 +1048,21 @@ Path                         Slack        Reason
                                           its clock on every change of ENABLE to keep the copy true.
 ===========================  ===========  ===========================================================
 
-The endpoint meets the clock at the slow corner with ``cfg_i`` arriving 350 ps into the cycle. The figures
-below come from ``make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f`` on the current RTL. We timed its
-netlist a second time with ``SYN_TIMING_ONLY=1`` for the report's ``cfg_i`` section, and both timings gave
-the same figures:
+The figures of this section come from ``make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f``, with
+``cfg_i`` arriving 350 ps into the cycle:
 
 ==========================  ==========  ============
 Figure                      From Yosys  After repair
 ==========================  ==========  ============
-cells                       400,444     468,979
-area (cells and macros)     83,674 µm²  90,737 µm²
+cells                       400,380     468,911
+area (cells and macros)     83,666 µm²  90,727 µm²
 max slew violations         4,992       0
 max capacitance violations  5           0
 ==========================  ==========  ============
 
 None of the 73,219 timed endpoints fails, and the worst slack is +93 ps, on a path from ``cfg_i``. The next
 kind is the injection staging, with +194 ps behind ``estimate_i``. ``estimate_i`` leaves the broadcast flops
-of cj_ugal in cj_dfr, so its 1,042 ps budget is generous.
+of cj_ugal in cj_dfr, so its 1,042 ps budget is generous. The OpenSTA step peaked at 1.6 GB.
 
 The ``cfg_i`` ports reach 9,686 endpoints in 92 kinds. The tightest are:
 
@@ -1092,28 +1079,13 @@ target table (``u_target/table_q``)                       +1,221 ps          5,5
 ========================================================  =================  =========
 
 The worst path starts at bit 1 of ``GROUP_COUNT`` and runs through the choice of the Valiant intermediate
-group in the inject stage's route computation, reaching the flop at 2,492 ps. ``IDS`` give the next two starts
-(+254 ps and +282 ps into the same flop). These registers are RWD and change only in a drained node, but we
-time their paths in a single cycle like the rest. Of the fields that may be written under traffic,
+group in the inject stage's route computation, reaching the flop at 2,492 ps. ``IDS`` gives the next two
+starts (+254 ps and +282 ps into the same flop). These registers are RWD and change only in a drained node,
+but we time their paths in a single cycle like the rest. Of the fields that may be written under traffic,
 ``LIFETIME`` has the worst path (+815 ps, into the eject banks), followed by ``UGAL_THRESHOLD`` (+1,145 ps),
-``CTRL.ENABLE`` (+1,162 ps), ``TIMEOUT`` (+1,360 ps) and ``MODE`` (+1,871 ps). These per-field figures come
-from an OpenSTA query on the repaired netlist (``find_timing_paths -from`` the bits of each field).
-
-Registering the AXI outputs was measured on an earlier RTL with ``cfg_i`` at the clock edge:
-
-=========================  =================  ===================  ===========  ===============
-Netlist                    Cells              Area                 Worst slack  ``slv_resp_o``
-=========================  =================  ===================  ===========  ===============
-decoded ready flags        267,285 / 308,736  64,265 / 68,464 µm²  +311 ps      +612 ps
-registered AXI outputs     266,533 / 307,976  64,226 / 68,422 µm²  +240 ps      +1,420 ps
-=========================  =================  ===================  ===========  ===============
-
-Cells and area are given from Yosys and after repair. In both runs the worst path was ``estimate_i`` to
-the inject stage and no endpoint failed. With the outputs registered, ``mst_req_o`` went from +1,376 ps to
-+1,416 ps, and the paths from ``slv_req_i`` into the split's state registers got longer (worst +1,120 ps
-before, +941 ps after, against 1,562 ps), because the W beat also steers the ready flops. The second run
-left 16 pins up to 1.2 ps over the 320 ps slew limit on two RID bits of ``mst_resp_i``, input-port nets
-that ``repair_design`` does not buffer. The current run leaves none.
+``CTRL.ENABLE`` (+1,162 ps), ``TIMEOUT`` (+1,360 ps) and ``MODE`` (+1,871 ps). ``IDLE_TIME``,
+``WAKE_LATENCY`` and ``SLEEP_PENALTY`` reach no flop or output of cj_endpoint. These per-field figures come
+from an OpenSTA query on the repaired netlist of the same run.
 
 Router timing
 ~~~~~~~~~~~~~
@@ -1121,274 +1093,158 @@ Router timing
 ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` maps and repairs the whole router with the
 per-module flow. The figures are sums over the module runs, each module counted once per instance:
 
-==========================  ===================  ===================
+==========================  ===================  ===================================================
 Figure                      From Yosys           After repair
-==========================  ===================  ===================
-cells                       4,218,028            4,871,908
-area (cells and macros)     755,213 µm²          828,960 µm²
-max slew violations         22,014               59 in the module runs, 4,432 in the joined netlist
-max capacitance violations  93                   0
-==========================  ===================  ===================
+==========================  ===================  ===================================================
+cells                       4,339,097            5,015,896
+area (cells and macros)     768,227 µm²          844,501 µm²
+max slew violations         20,521               59 in the module runs, 4,432 in the joined netlist
+max capacitance violations  101                  0
+==========================  ===================  ===================================================
 
-Numbering the heads from the first column-buffer stage saved 2,944 cells from Yosys and 3,872 after repair
-against the RTL before it (4,220,556 and 4,875,237). On a machine shared with a CI run, mapping the whole
-router from an empty cache took 4 minutes, the repairs 41 minutes (cj_crossbar and cj_vc_alloc about half an
-hour each, because every row-bus bit fans out to 32 column buffers) and the OpenSTA step 16 minutes at a
-peak of 16.4 GB (about 3.4 KB per cell), so that step runs under ``SYN_LOCK``. With the cache filled, the
-change to the column buffers mapped and repaired again only cj_column_buffer, cj_xbar_output, cj_crossbar
-and cj_router.
+read_slang writes 1,763 modules for the router, and they come down to 100 distinct modules besides the cells
+and macros. The OpenSTA step took 14 minutes at a peak of 17.0 GB (about 3.4 KB per cell), which is why it
+runs under ``SYN_LOCK``.
 
-With the heads of a VC offered one per cycle, the router (4,337,743 cells from Yosys, 5,014,755 after repair)
-misses on one output and meets on every register. 32 of its 773,636 endpoints fail, all of them
-``wake_event_o``, worst -153 ps. That path starts at bit 646 of the re-evaluation table, one of the unbuffered
-bits of `Buffering`_, and runs through an input's divert decision and its head report, the 64-way OR of the
-busy flag and the output port's wake logic to the port, against the 1,042 ps the constraints leave outside.
-cj_dfr leaves ``wake_event_o`` open, because cj_regs counts wakes from the handshake pins, so in the node the
-path ends nowhere. Every register endpoint meets, the worst being the credit managers' pool counts (+16 ps),
-and from ``cfg_i`` only ``wake_event_o`` fails (-56 ps), the next kind having +215 ps. The figures below, up
-to the end of `Configuration paths`_, are from the run before that change, in which the router met the clock.
+The router meets the clock at the slow corner with ``cfg_i`` arriving 350 ps into the cycle. None of its
+773,508 timed endpoints fails. The worst kind is the pool counts of the credit managers (+10 ps), on a path
+from the link guard's state through the VC output pick and the draw, and the next is their used counts
+(+146 ps). Every other kind has +161 ps or more. Kinds that show how the late signals of `Allocation timing`_
+and `Output side timing`_ end in the router:
 
-Before the change, the router met the clock at the slow corner with ``cfg_i`` arriving 350 ps into the cycle. None of its
-768,596 timed endpoints failed. The worst kind is ``wake_event_o`` (+12 ps), on a path from ``cfg_i`` (see
-`Configuration paths`_), and the next is the pool counts of the credit managers (+100 ps, from the link
-guard's state). The paths from the receive pins through the bank-avoid flags and the grant end at flops that
-the grant only loads or counts:
+==========================================================  =========
+Endpoint kind                                               Slack
+==========================================================  =========
+registers of the switch input picks                         +161 ps
+column reservation counts (``reserved_q``)                  +179 ps
+offered counts of the input ports (``committed_q``)         +195 ps
+column clock gates of the power manager                     +208 ps
+epoch counts of the input ports (``pending_count_q``)       +270 ps
+VC offer registers (``port_q``)                             +299 ps
+first column-buffer stage (``stage1_select_q``)             +360 ps
+idle timers of the output ports (``idle_start_q``)          +702 ps
+sleep requests of the output ports                          +754 ps
+output clock gates of the power manager                     +758 ps
+input clock gates of the power manager                      +1,031 ps
+transmit registers of the output ports                      +1,110 ps
+allocator clock gates of the power manager                  +1,408 ps
+packet numbers of the crossbar outputs (``next_seq_q``)     +1,680 ps
+==========================================================  =========
 
-========================================================  ==========  ==========
-Endpoint kind                                             Before      Now
-========================================================  ==========  ==========
-``next_seq_q`` of the crossbar outputs                    -79 ps      +1,680 ps
-sequence numbers in the first column-buffer stage         -49 ps      removed
-``wake_event_o``                                          +47 ps      +12 ps
-pool counts of the credit managers                        +105 ps     +100 ps
-column reservation counts (``reserved_q``)                            +269 ps
-registers of the switch input picks                                   +276 ps
-epoch counts of the input ports                                       +386 ps
-first column-buffer stage (``stage1_select_q``)                       +449 ps
-========================================================  ==========  ==========
-
-The before figures are the ones recorded for the run on the RTL before the heads were numbered in the
-column buffers, with ``cfg_i`` at the clock edge, and name only the first four kinds. The path to
-``next_seq_q`` now starts at the flops of the first column-buffer stage and passes only the adder over the
-eight rows, so most of the cycle is left. Right after that change ``wake_event_o`` had +47 ps from the
-re-evaluation table, with ``cfg_i`` at the clock edge. Its worst path now starts at ``cfg_i``.
-
-The figures under Now and in the table above come from the current RTL with ``cfg_i`` at 350 ps. We timed
-its netlist a second time with ``SYN_TIMING_ONLY=1`` for the report's ``cfg_i`` section, and both timings
-gave the same figures. The OpenSTA step peaked at 16.5 GB.
-
-Before the change the router missed the clock by 79 ps. The total was -4,925 ps, and 150 of 769,812
-endpoints failed, all in two kinds: the sequence numbers of the crossbar outputs (``next_seq_q``, -79 ps,
-89 endpoints) and the sequence numbers in the first stage of the column buffers (-49 ps, 61). Both worst
-paths started at ``rx_flit_i``, which the SDC gives 1,042 ps outside the block, passed the bank-avoid flag
-that the input port forms for the bellow from the flit on the pins, and reached the sequence registers
-through the switch grant. Taking the avoid decision from the receive register instead would cost a cycle
-on the progressive hop, which is already at the 10-cycle limit. We number the heads a cycle after their
-grant instead (see `Crossbar`_), which costs no cycle because the flit reaches its column buffer two cycles
-after the grant. The next kinds in that run were ``wake_event_o`` (+47 ps, from the re-evaluation table of
-cj_ugal through the head report and the busy flag) and the pool counts of the credit managers (+105 ps,
-from the link guard's state).
-
-The RTL before the round of timing changes ahead of that gave -319 ps and -75,483 ps, with 1,343 of
-768,212 endpoints failing in 13 kinds: ``wake_event_o`` (-319 ps), the epoch counts and stale flags of the
-input ports (-175 ps and -72 ps), the registers of the switch input picks (-78 to -89 ps) and the same two
-crossbar kinds (-91 ps and -60 ps). The changes described under `Allocation timing`_, `Output side timing`_
-and the input port removed all but the crossbar kinds.
+The switch grant settles late in cycle 5, behind the bank-avoid flags that the input ports form from the
+flit on the receive pins. Taking the avoid decision from the receive register instead would cost a cycle on
+the progressive hop, which is already at the 10-cycle limit. So the logic behind the grant is kept short.
+The grant only loads or counts the flops it reaches (the pick registers, the offered counts, the epoch count
+and the column reservation), and the crossbar numbers a head a cycle after its grant, from the first
+column-buffer stage (see `Crossbar`_). That costs no cycle, because the flit reaches its column buffer two
+cycles after the grant, and the path to ``next_seq_q`` then passes only the adder over the eight rows.
 
 Configuration paths
 '''''''''''''''''''
 
-``cfg_i`` reaches 144,458 of the router's endpoints in 98 kinds, and none fails. The tightest kinds from
+``cfg_i`` reaches 149,306 of the router's endpoints in 97 kinds, and none fails. The tightest kinds from
 ``cfg_i`` are:
 
-==================================================  =================  =========
-Endpoint kind                                       Slack from cfg_i   Endpoints
-==================================================  =================  =========
-``wake_event_o``                                    +12 ps             32
-``conflict_event_o``                                +249 ps            32
-column reservation counts (``reserved_q``)          +328 ps            1,024
-column clock gates of the power manager             +356 ps            32
-registers of the switch input picks                 +368 ps            160
-input list window (``window_q``)                    +417 ps            4,368
-input list entries (``entry_o``)                    +436 ps            13,104
-output clock gates of the power manager             +903 ps            32
-==================================================  =================  =========
+====================================================  =================  =========
+Endpoint kind                                         Slack from cfg_i   Endpoints
+====================================================  =================  =========
+registers of the switch input picks                   +161 ps            192
+column reservation counts (``reserved_q``)            +179 ps            1,024
+offered counts of the input ports (``committed_q``)   +195 ps            384
+``conflict_event_o``                                  +201 ps            32
+column clock gates of the power manager               +208 ps            32
+input list window (``window_q``)                      +241 ps            8,736
+input list entries (``entry_o``)                      +245 ps            13,104
+====================================================  =================  =========
 
-The worst path starts at bit 1 of ``GROUP_COUNT``, which the receive stage of an input port compares with the
-destination group of the head in its receive register to decide a drop. It continues through the head report,
-the OR over the inputs and the busy term of output port 29, and reaches ``wake_event_o`` at 1,550 ps, against
-the 1,562 ps that the output budget leaves. cj_dfr leaves ``wake_event_o`` open, because cj_regs counts wakes
-from the sleep handshake, so in the node this path ends at no flop. ``conflict_event_o`` feeds the bellow
-conflict counters of cj_regs.
-
-The fields behind the tightest paths are all RWD and change only in a drained node: ``GROUP_COUNT`` (+12 ps),
-``PORT_CFG`` (+71 ps), ``ROUTER_COUNT`` (+107 ps) and ``IDS`` (+133 ps), each to ``wake_event_o``. Of the
-fields that may be written under traffic, the router reads ``IDLE_TIME`` (worst +764 ps, to ``wake_event_o``),
-``UGAL_THRESHOLD`` (+1,208 ps, into the re-evaluation table) and ``SLEEP_PENALTY`` (+1,318 ps, into the
-estimates of cj_ugal). These per-field figures come from an OpenSTA query on the repaired netlist
-(``find_timing_paths -from`` the bits of each field), which also gave the path through the table below.
+The worst path starts at bit 2 of the ROLE field of ``PORT_CFG[0]``, which the receive stage of an input
+port reads to decide whether a head for port 0 is dropped. It continues through the bank-avoid flag of the
+input port's bellow and the switch grant, and reaches a switch input pick register at 2,408 ps.
+``PORT_CFG`` is RWD and changes only in a drained node, but we time its paths in a single cycle like the
+rest. ``conflict_event_o`` feeds the bellow conflict counters of cj_regs.
 
 Slew violations
 '''''''''''''''
 
 The 59 violations left by the module runs are all in the run of cj_router's top module, and all on nets of
 the re-evaluation table. cj_ugal drives ``table_o`` into the ``reeval_i`` pins of all 32 input ports, and
-``repair_design`` leaves every one of those 712 nets as it is: the join list of that run shows each with its
-32 loads and the same slew before and after the repair. Bits 640 to 703 load the most (about 3.5 fF per
-input port that reads them, 80 fF in all), and 59 of them stay between 324 and 572 ps against the 320 ps
-limit. That slew is computed with the BUFx2 that the model of cj_ugal drives with, so these 59 are not an
-artifact of the model but nets that the pre-placement repair does not buffer. Running the steps of
-``syn/repair.tcl`` again on the mapped top module with a second, plain ``repair_design`` after the first
-gave the same 59 violations, and the second pass inserted no buffer. Why the repair leaves this bus alone
-while it buffers other nets between children in the same run has not been traced. The joined netlist is
-timed with these slews as they are, and they matter: the worst path through the table, to ``wake_event_o``
-(+47 ps), starts at bit 646, one of the 59 nets.
+``repair_design`` leaves every one of those 712 nets as it is. The join list of that run shows each with
+its 32 loads and the same slew before and after the repair. Bits 640 to 703 load the most, and 59 of them stay
+between 324 and 572 ps against the 320 ps limit. That slew is computed with the BUFx2 that the model of
+cj_ugal drives with, so these 59 are not an artifact of the model but nets that the pre-placement repair
+does not buffer. Why the repair leaves this bus alone while it buffers other nets between children in the
+same run has not been traced.
 
 In the joined netlist OpenSTA counts 4,432 violating pins, and the slew trace of the report puts every one
 of them on the same bus. They sit on 49 nets driven by INVx2 and INVx3 cells inside cj_ugal onto
 ``table_o``, each with 69 to 116 leaf loads in the input ports (45 to 81 fF), and a BUFx2 would drive each
 of those loads over the limit as well (572 ps with the real driver against 576 ps with a BUFx2 on the worst
 net). No violation comes from the drive that the model gives a child, and none sits inside one module. The
-other ten nets of the 59 stay under 320 ps with their real driver. Buffering the table bus, in the flow or
-with a registered copy per group of input ports, is therefore all that is left to clear the slews, and it
-has not been done.
+joined netlist is timed with these slews as they are. The worst path through the table ends at the idle
+timers of the output ports (+702 ps). It starts at bit 646, one of the 59 nets, and passes an input's divert
+decision, its head report and the busy OR.
+Buffering the table bus, in the flow or with a registered copy per group of input ports, is all that is
+left to clear the slews, and it has not been done.
 
-cj_dfr has not been timed whole. With the router at 4.9 million cells after repair and each endpoint near
-469,000, it comes to about 8.7 million cells, and at the 3.2 KB per cell measured on the slices its OpenSTA
-step would need about 28 GB, more than this 24 GB machine has. The paths between the router, the endpoints and
+cj_dfr has not been timed whole. With the router at 5.0 million cells after repair and each endpoint at
+469,000, it comes to about 8.8 million cells, and at the 3.4 KB per cell of the router's OpenSTA step it
+would need about 30 GB, more than this 24 GB machine has. The paths between the router, the endpoints and
 the register block are therefore timed in the slices of `Timing across units`_.
-
-The runs before the repair step had only abc's buffering, and the summary then estimated which failures a buffered cross-module net would remove, at 50 ps per factor of
-ten in fanout. After the allocation stage registered its VC grant and moved the credit check to
-the switch input pick, ``make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f`` gave a worst slack of -946 ps
-and a total of -2,820,668 ps, with 14,847 of 762,916 endpoints failing. Its worst paths run from ``link_up_i``
-through ``can_send`` into the registers of the switch input picks, and about 13,000 of the failing endpoints
-would pass with the nets that fan out into other modules buffered, by that estimate. The run before
-those changes is described below. It gave a worst slack of
--1,510 ps and a total of -31,252,676 ps, with 33,405 of 760,964 timing endpoints failing. Every failing
-path runs through switch allocation. It starts at a credit manager's counters, at the pool sizes of
-``cfg_i`` or at ``link_up_i``, forms ``can_send`` in cj_credit_mgr, passes the row and output picks of
-cj_switch_alloc, and ends wherever the switch grant, the credit draw or the crossbar grant is used. The
-pool check of cj_credit_mgr depends on ``link_up_i``, so with the 1,042 ps input budget the worst paths start
-at that pin. The run before the changes below gave -2,477 ps and -58,916,096 ps, with 33,480 endpoints
-failing. Its netlist timed again with ``link_up_i`` false-pathed, as an experiment, gave -1,823 ps with the
-same 33,480 endpoints failing, all behind ``can_send``.
-
-======================================================  ===========  =================
-Module where the failing paths end                      Worst slack  Failing endpoints
-======================================================  ===========  =================
-cj_power_mgr (output, allocator and column gates)       -1,510 ps    96
-cj_credit_mgr                                           -1,442 ps    2,560
-cj_epoch_count (in cj_input_port)                       -1,403 ps    4,464
-cj_link_guard                                           -1,332 ps    832
-cj_xbar_output and cj_column_buffer                     -1,284 ps    4,288
-cj_switch_alloc (input picks and row arbiters)          -1,174 ps    2,720
-cj_input_list                                           -1,034 ps    16,512
-cj_input_port                                           -974 ps      792
-cj_vc_alloc                                             -804 ps      1,141
-======================================================  ===========  =================
-
-The allocator units have changed since this run (see `Allocation`_). For the units after the allocation
-stage we
-measured how long each path takes once the late signal has arrived, and compared that with the 40% of the
-cycle (1,042 ps) that the unit budget gives the far side of a port. In the run before, the epoch count of
-the input port took 1,038 ps from ``sa_grant_i`` to its counters, which is the whole share, so we changed it
-to form its counts with and without the pop and let the pop only select. We did the same for the window of
-the input list. In the router the epoch count then took 725 ps after ``sa_grant_i`` and the window 253 ps
-(587 ps before). abc maps each module against the whole clock and does not know that the pop arrives late,
-so it still folded the pop into the counter logic. The epoch count now only registers the pop and takes it
-off in the next cycle (see `Request ages`_), and the input port tells a head grant from its registered send
-state, because the switch grants a head only outside a packet. Timed alone with ``sa_grant_i`` at 1,042 ps
-(``make synth SYN_TOP=cj_input_port SYN_FILES=rtl/router.f SYN_PARAMS=PortIndex=23``):
-
-==========================  ======  ======
-Flops after ``sa_grant_i``  Before  After
-==========================  ======  ======
-epoch count                 966 ps  294 ps
-list window                 375 ps  359 ps
-read registers              432 ps  368 ps
-send state                  445 ps  339 ps
-==========================  ======  ======
-
-The other paths after the allocator fit their share (times from the router run):
-
-=====================================  ==========================  =============================
-Path after the late signal             Signal                      Time to the flop
-=====================================  ==========================  =============================
-link guard flit counts                 ``draw``                    607 ps
-crossbar sequence numbers              crossbar grant              651 ps
-input port read registers              ``sa_grant_i``              211 ps
-clock gate enables                     allocator and column busy   34 to 52 ps
-=====================================  ==========================  =============================
-
-The paths that we expected to be long pass in the router: the transmit register with the age add (+233 ps),
-the sleep request (+219 ps), the idle timer (+311 ps), and the slot pools and route computation of the
-input ports, which are not among the worst kinds.
-
-The module boundaries cost time on wide nets. Each credit manager drives ``can_send`` into 197 loads of the switch
-allocator through one OR2x2 at 497 ps (an INVx1 at 942 ps in the run before, which abc mapped differently),
-and the time base register reaches the 64 input and output ports through one INVx1 with 257 loads at
-1,082 ps, which leaves the sleep request with only +219 ps. By the same estimate no failing kind would
-pass with those nets buffered, so the failures are logic depth.
 
 Output side timing
 ~~~~~~~~~~~~~~~~~~
 
 A clock-gate enable is timed like a flop input. OpenSTA checks the ``ENA`` pin of ``ICGx1_ASAP7_75t_R``
 against the rising clock edge with the setup time from the slow-corner Liberty file of the platform. Over its
-table that setup is 43 to 155 ps, and at the slews of these runs it is 55 ps, so an enable formed in the
-router must arrive by 2,549 ps. A unit timed alone has its ``active_o`` as an output, so a path from one of
+tables that setup is 41 to 155 ps, and at the slews of these netlists it is about 55 ps, so an enable formed
+in the router must arrive by about 2,549 ps. A unit timed alone has its ``active_o`` as an output, so a path from one of
 its input pins to the enable gets the 520 ps pass-through budget instead.
 
-The output port's enable used to include the idle-timer compare against ``time_i``, an 18-bit subtraction
-and a compare, and failed that budget by 436 ps. It now reads the registered expiry flag (see `Output port
-and power`_), so ``time_i`` only reaches flops. The flit on ``flit_i`` left the port's busy term as well,
-because ``busy_i`` from the router already covers it. In the link guard the state change inside the enable
-is formed without the draw, and the draw from the VC allocator enters only the final OR. The figures come
-from ``make synth SYN_FILES=rtl/router.f`` with ``SYN_TOP`` set to the unit, and from ``make synth
-SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f``:
+The output port's enable reads the registered expiry flag (see `Output port and power`_) and never compares
+the idle timer with ``time_i``. One register drives the time base into all 64 input and output ports, so it
+is a late net, and an 18-bit subtraction and compare behind it would not fit the enable's budget. The
+compare is made a cycle ahead into the flag instead, and ``time_i`` reaches only flops. The port's busy term
+leaves out the flit on ``flit_i``, because ``busy_i`` from the router already covers it. In the link guard
+the state change inside the enable is formed without the draw, and ``draw_valid_i`` from the VC allocator
+enters only the final OR. Timed alone (``make synth SYN_TOP=<unit> SYN_FILES=rtl/router.f``), the units
+give these pass-throughs to ``active_o``:
 
-================================================  ==============  ==========  ==========
-Path                                              Run             Before      After
-================================================  ==============  ==========  ==========
-``time_i`` to ``active_o``                        cj_output_port  -436 ps     no path
-``idle_time_i`` to ``active_o``                   cj_output_port  -41 ps      +58 ps
-``sleep_ack_i`` to ``active_o``                   cj_output_port  +166 ps     +187 ps
-``flit_i`` to ``active_o``                        cj_output_port  +230 ps     +239 ps
-``busy_i`` to ``active_o``                        cj_output_port  +253 ps     +300 ps
-``time_i`` to the idle timer and sleep request    cj_output_port  +570 ps     +436 ps
-``draw_valid_i`` to ``active_o``                  cj_link_guard   +168 ps     +316 ps
-``flit_i`` to ``active_o``                        cj_link_guard   +333 ps     +385 ps
-worst path of the slice                           cj_syn_drain    -436 ps     +58 ps
-registers to the output port's enable             cj_syn_drain    1,067 ps    807 ps
-================================================  ==============  ==========  ==========
+================================  ==============  ==========
+Path                              Unit            Slack
+================================  ==============  ==========
+``idle_time_i`` to ``active_o``   cj_output_port  +123 ps
+``sleep_ack_i`` to ``active_o``   cj_output_port  +240 ps
+``link_up_i`` to ``active_o``     cj_output_port  +282 ps
+``flit_i`` to ``active_o``        cj_output_port  +295 ps
+``busy_i`` to ``active_o``        cj_output_port  +329 ps
+``link_up_i`` to ``active_o``     cj_link_guard   +288 ps
+``draw_valid_i`` to ``active_o``  cj_link_guard   +290 ps
+``flit_i`` to ``active_o``        cj_link_guard   +384 ps
+================================  ==============  ==========
 
-The last row is an arrival time, not a slack. ``idle_time_i`` is now the worst pin of the output port, but in
-the router it is the ``IDLE_TIME`` field of ``cfg_i``, which arrives 350 ps into the cycle, and its worst
-path there has +764 ps.
-The worst ``time_i`` path to a flop now ends at the expiry flag (before, at the idle timer's start), and it
-has room to spare, because in the router the time base leaves a flop instead of arriving 1,042 ps into the
-cycle. cj_power_mgr alone meets with 1,451 ps to spare, since every enable is one OR of the region's reports.
+``idle_time_i`` is the worst pin of the output port alone, but in the router it is the ``IDLE_TIME`` field
+of ``cfg_i``, which arrives 350 ps into the cycle. ``time_i`` has no path to ``active_o``. Its worst path
+ends at the expiry flag with +445 ps against the 1,042 ps input budget, and in the router the time base
+leaves a flop at the start of the cycle. cj_power_mgr alone meets with +1,451 ps, since every enable is one
+OR of the region's reports (55 ps).
 
-In the router the output and column enables pass that OR (55 ps) on their way to the gate, so they must leave
-the units by about 2,490 ps. In the drain slice the draw, the crossbar grant and the busy flag take about
-220 ps from their pins to the enables, and ``link_up_i`` and ``sleep_ack_i`` about 430 ps. The draw, grant
-and busy flag must therefore arrive by about 2,270 ps and the two link pins by about 2,060 ps. These bounds
-are derived from the unit runs and have not been checked on a timed router.
+``cj_syn_drain`` puts the crossbar output, the link guard and the output port together, with their enables
+as the slice outputs ``events_o[2]`` (column buffers and link guard) and ``events_o[3]`` (output port). From
+the slice's own flops the enables arrive by 829 ps. From the pins, the draw, the crossbar grant and the busy
+flag reach them with +241 ps or more against the 520 ps pass-through budget, but ``link_up_i`` misses it by
+44 ps into the column and guard enable and ``sleep_ack_i`` meets it with +1 ps. This is the one failing
+endpoint of the slice, and every register endpoint meets (worst +445 ps, the expiry flag behind
+``time_i``). In the router both are pins of cj_router with the 1,042 ps budget, and the enables pass
+one OR in the power manager on their way to the gates, which the router run times whole. There the column
+clock gates meet with +208 ps and the output clock gates with +758 ps (see `Router timing`_).
 
 Allocation timing
 ~~~~~~~~~~~~~~~~~
 
 Several allocator outputs follow their inputs in the same cycle, so a unit timed alone gives those
 pass-throughs only 520 ps. Their sources and sinks are flops in other units, though, and what counts is the
-whole path. We time it in two slices with the real logic on both sides. ``cj_syn_alloc`` closes the loop
-from the credit managers' ready bits through the VC output pick and the draw back into the counters, with
-every allocator slice and credit manager behind a clock gate enabled as in the router. ``cj_syn_switch``
-puts both allocators between one row of real input ports (ports 8 to 11) and one real output (its crossbar
-column, credit manager, link guard and output port, port 8), again behind the router's gates. The rest of the
-router is stood in for by flops, which is what drives and samples these signals in the router.
-
-The late signals and where they come from:
+whole path, which ``cj_syn_switch`` and ``cj_syn_alloc`` time with the real logic on both sides. The late
+signals and where they come from:
 
 ========================  ============================  ===================================================
 Signal                    Source                        Sink in the same cycle
@@ -1406,75 +1262,51 @@ Signal                    Source                        Sink in the same cycle
 ``draw_valid_o``          VC requests                   output clock gate, link guard count
 ========================  ============================  ===================================================
 
-The credit manager's enable used to contain the draw, which comes from the end of the output pick, so in
-``cj_syn_alloc`` it reached the clock gate's enable 2,397 ps into the cycle. The gate (ICGx1, slow corner)
-needs 53 ps of setup at these slews, which left about 110 ps after the OR in cj_power_mgr. With the draw left
-out and ``draw_valid_o`` opening the gate instead, the enable arrives at 1,570 ps with +981 ps of slack.
+The draw comes from the end of the output pick, too late for a clock gate's enable, so the credit manager's
+``active_o`` leaves it out and ``draw_valid_o`` opens the output gate instead (see `Flow control`_). In
+``cj_syn_alloc`` the output gate's enable then meets with +872 ps, and the loop from the ready bits through
+the output pick and the draw into the pool counts with +144 ps. The worst register endpoint of that slice is
+the same pool counts behind the link state flops (+60 ps). The slice misses on 7 endpoints of the VC offer
+registers (``port_q``, ``level_q`` and ``follow_q``, worst -7 ps), all on paths from its ``cand_i`` port,
+which the slice gives the 1,042 ps input budget. In the router ``cand_i`` comes from the window flops and the
+offered counts of the input ports. In ``cj_syn_switch``, where the real input ports drive it, the offer
+registers meet with +291 ps or more, and they meet in the router as well (see `Router timing`_).
 
-The switch grant used to be formed per output and then ORed over all 32 outputs for each input, so the bank
-flags passed that OR. Now the grant to the input is taken from the path of the one output that the head
-asks for, and the crossbar grants are formed beside it.
+The bank-avoid flags are the last inputs of the switch grant to settle, so the grant is built to put little
+logic behind them. The row arbitration is worked out from the registered picks first, and the flags only
+mask the winners at the end (see `Allocation`_). Every head asks for one output, so the grant to the input
+is taken from the path of that one output (its row win ANDed with the column room and lock of the path,
+which come from registers), and the crossbar grant of each (row, output) is formed beside it. No OR over
+the 32 outputs sits between the flags and the input's grant.
 
-============================================  =====================  ==========  =========
-Path                                          Run                    Before      After
-============================================  =====================  ==========  =========
-``avoid_bank_i`` to ``sa_grant_o``            cj_switch_alloc alone  -140 ps     +3 ps
-``avoid_valid_i`` to ``sa_grant_o``           cj_switch_alloc alone  -112 ps     +21 ps
-``avoid_bank_i`` to ``xbar_grant_o``          cj_switch_alloc alone  -96 ps      -5 ps
-``va_grant_i`` to ``sa_grant_o``              cj_switch_alloc alone  -248 ps     -135 ps
-``send_i`` to ``sa_grant_o``                  cj_switch_alloc alone  -193 ps     -120 ps
-``va_grant_i`` to ``xbar_grant_o``            cj_switch_alloc alone  -228 ps     -202 ps
-``draw_i`` to ``active_o``                    cj_credit_mgr alone    -61 ps      no path
-``state_i`` to ``active_o``                   cj_credit_mgr alone    -195 ps     -146 ps
-credit manager enable at the output gate      cj_syn_alloc           about +110  +981 ps
-ready bits to draw to counters (worst flop)   cj_syn_alloc           +118 ps     +72 ps
-============================================  =====================  ==========  =========
+The path hint that the picks read (``path_open``) assumes that a tail that is present leaves, so it does not
+wait for the avoid flag of the body flit in progress. If the tail's bank is avoided after all, the final
+grant sees the lock and the pick behind it loses that cycle. The pick repeats every cycle that the bellow
+keeps avoiding the tail's bank, which lasts while the same input receives a write to that bank every cycle,
+so a second head of the same row for an idle output can wait until the tail leaves or until it turns
+urgent after 15 cycles. Data and order are not affected.
 
-In ``cj_syn_switch`` every failing endpoint starts at the receive pins and runs through the bank-avoid
-flags of the bellow. Before these changes 80 of 60,437 endpoints failed (worst -70 ps), after them 40
-(worst -14 ps). The last column is the current RTL, with the path hint below and the packet numbers taken
-from the first column-buffer stage (see `Crossbar`_). None of its 59,866 endpoints fails, and the worst is
-+113 ps on the pool counts of the credit manager, behind the link guard's state:
+In ``cj_syn_switch`` every path from the receive pins through the avoid flags meets. The figures come from
+an OpenSTA query on its repaired netlist:
 
-=========================================================================  ==========  ==========  ==========
-Path in cj_syn_switch                                                      Before      After       Current
-=========================================================================  ==========  ==========  ==========
-avoid flags, tail in progress, path hint, switch input pick registers      -70 ps      -14 ps      +355 ps
-avoid flags, crossbar grant, packet numbers of cj_xbar_output              -63 ps      +34 ps      +1,680 ps
-avoid flags, crossbar grant, column reservation count                                              +389 ps
-avoid flags, crossbar grant, first column-buffer stage                                             +570 ps
-avoid flags, switch grant, epoch count of the input port                   +8 ps       +196 ps     +483 ps
-VC output pick, draw, credit manager enable, output clock gate             +119 ps     +882 ps
-=========================================================================  ==========  ==========  ==========
+================================================================  ========  =========
+Path in cj_syn_switch                                             Arrival   Slack
+================================================================  ========  =========
+avoid flags, path hint, switch input pick registers               2,325 ps  +245 ps
+avoid flags, switch grant, offered counts of the input port       2,330 ps  +239 ps
+avoid flags, switch grant, epoch count of the input port          2,268 ps  +325 ps
+avoid flags, crossbar grant, column reservation count             2,248 ps  +322 ps
+avoid flags, crossbar grant, first column-buffer stage            2,082 ps  +503 ps
+first column-buffer stage to the packet numbers (``next_seq_q``)  890 ps    +1,680 ps
+input window flops, busy flag, idle timer of the output port      1,508 ps  +1,082 ps
+================================================================  ========  =========
 
-In the current column the packet numbers no longer wait for the grant. They start at the registered
-grant, so that row gives the slack of ``next_seq_q`` from its own flops. The two rows without an earlier
-figure were not among the listed paths before, and the last row was not queried on the current slice.
+The packet numbers start at the registered grant of the first column-buffer stage (see `Crossbar`_), so
+nothing from the receive pins reaches them. None of the slice's 69,028 endpoints fails. The worst is the pool
+counts of the credit manager behind the link guard's state (+102 ps), and the output clock gate's enable
+meets with +844 ps.
 
-The -14 ps of the first path came from the path hint that the picks read (``path_open``), which waited
-for the avoid flag of the body flit in progress. The hint now assumes that a tail that is present leaves,
-and if its bank holds it back the final grant sees the lock and the pick behind it loses that cycle. The
-pick repeats every cycle that the bellow keeps avoiding the tail's bank, which lasts while the same input
-receives a write to that bank every cycle, so a second head of the same row for an idle output can wait
-until the tail leaves or until it turns urgent after 15 cycles. Data and order are not affected. In
-cj_switch_alloc alone the logic from the avoid flags to the pick registers went from 1,240 ps to 855 ps
-with it (an OpenSTA query on the repaired netlist), and in the slice the pick registers went from -14 ps
-to +355 ps.
-
-Offering the heads of a VC one per cycle added three paths, timed in ``cj_syn_switch`` with the row's real
-input ports. The VC candidates now pass the offered counts and a select by the refusal on their way into the
-offer registers, which met with +308 ps. The counts themselves, which take the late switch grant, met with
-+271 ps, and the switch input pick with its second copy of the candidates met with +266 ps from the receive
-pins. VC allocation used to name the outputs of its candidates to the busy flags (``request_port_o``). After
-the change that OR read the offered counts and the candidate selects, and in the whole router the path from an
-input's hold register through them to ``wake_event_o`` missed by 322 ps. Every head it named is also a visible
-head of the input window, so the output was removed and the input ports' ``head_ports_o`` keep those outputs
-awake. With that, none of the 69,124 endpoints of ``cj_syn_switch`` fails. The worst is +105 ps on the credit
-manager's pool counts, the offered counts have +271 ps and the busy flag reaches the idle timer with +1,031
-ps. ``cj_syn_alloc`` meets with +7 ps, on the VC offer registers.
-
-The unit runs are ``make synth SYN_TOP=<module> SYN_FILES=rtl/router.f`` and the slices ``make synth
-SYN_TOP=<slice> SYN_FILES=syn/slices.f``. The before figure of the gate enable is the arrival at
-``active_o`` plus the OR and the gate's setup, because the earlier slice had no gates. The worst flop of the
-loop moved from the VC offer registers to the pool counts of the credit manager, whose logic did not change,
-because abc mapped the module differently.
+Besides the committed and pending packets, the busy flag of an output takes the OR over the inputs of the
+windows' ``head_ports_o`` and the receive registers' head reports. Every head that VC allocation could offer
+is also a visible head of its input window, so the allocator does not name the outputs of its own
+candidates, and the busy flag does not depend on the offered counts or the candidate selects.

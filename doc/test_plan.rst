@@ -383,7 +383,7 @@ Icarus Verilog 13. The configuration is ``cj_test_cfg_pkg::EightPortCfg``: termi
 endpoints, link ports 2 to 6 (port 6 with the 512-flit buffer), the loopback on port 7 and the product's
 512-entry tracking tables, so every unit is there and every array above 4,096 bits is a macro.
 ``dv/netlist/netlist_node.sv`` gives it packed ports, and ``syn/netlist.sh`` maps it with the module runs of
-``make synth`` and stops at the joined netlist. It has 1,359,917 cells, 10 fakeram7_256x256, 14
+``make synth`` and stops at the joined netlist. It has 1,383,008 cells, 10 fakeram7_256x256, 14
 fakeram7_64x256, 116 fakeregfile_128x64 and 8 fakeregfile_64x64. The simulation takes the platform's RVT cell
 models and ``empty.v`` from ``verilog/stdcell`` and our macro models, whose read data then come 218 ps after
 the clock edge.
@@ -410,15 +410,14 @@ mismatch, an APB access with more wait states than the specification allows, a p
 a cell that is neither an ASAP7 cell nor one of the four macros, a missing netlist, or a run longer than
 ``NETLIST_TIMEOUT`` (3,600 s).
 
-``make netlist`` runs outside CI, as a release check beside ``make pnr``. The synthesis took 4.7 minutes of
-wall time with an empty module cache and at most 1.0 GB for its parallel Yosys runs. Icarus took 12.7 GB and 2.6
-minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it, and the test passed in 469 cycles with no
-unknown control output. That is more memory than one job may take of a shared 24 GB machine, so the compile
-must run alone or under a common lock.
+``make netlist`` runs outside CI, as a release check beside ``make pnr``. The test passes in 469 cycles with
+no unknown control output. The synthesis took 1.4 minutes of wall time with 57 of the 102 modules already in
+the module cache, and at most 0.5 GB for its parallel Yosys runs. Icarus took 12.9 GB and 2.1 minutes to
+compile the netlist and 5.4 GB and 2.9 minutes to run it. The compile needs more memory than one job may take
+of a shared 24 GB machine, so it must run alone or under a common lock.
 
 The same testbench runs on the RTL of ``netlist_node`` in Verilator as the test node_rtl of ``make test``,
-with the RTL assertions on, so its expectations are checked in CI while the netlist run is not. There it
-takes 463 cycles.
+with the RTL assertions on, so its expectations are checked in CI while the netlist run is not.
 
 The test is one short directed sequence. The link ports stay down, so no flit crosses them, and the cell
 models have no delays, so it checks function and reset, not timing. Icarus propagates X pessimistically
@@ -428,13 +427,14 @@ also come from the models rather than the netlist.
 Idle power
 ----------
 
-``make power`` measures the idle-power target on one router. A product-size router (4.9 million cells) is far
-beyond a gate-level Icarus run here, so the run uses the eight-port configuration of router_level (terminals 0
+``make power`` measures the idle-power target on one router. A product-size router is far beyond a
+gate-level Icarus run here, so the run uses the eight-port configuration of router_level (terminals 0
 and 1, 512-flit buffers on ports 5 and 6, the loopback on port 7) through the wrapper ``syn/cj_syn_router8.sv``.
 It goes in four steps:
 
-1. ``make synth``'s flow maps and buffers ``cj_syn_router8`` (626,502 cells after repair, with the
-   fakeram7 banks of every input port and the register-file tiles of the deep input lists).
+1. ``make synth``'s flow maps and buffers ``cj_syn_router8`` (558,674 cells from Yosys and 654,668 after
+   repair). The banks of every input port are 4 fakeram7_256x256 and 12 fakeram7_64x256, and the deep input
+   lists take 24 fakeregfile_128x64.
 2. router_level runs the scenario ``power`` twice and writes every input and output of the router at each
    falling clock edge, from reset on, with the measured window marked (``+record``). With ``+load=50`` every
    input sends on half of its cycles, uniform random over the outputs, and the window of 1,000 cycles opens
@@ -452,21 +452,26 @@ It goes in four steps:
 =============  ================  ================  ================
 Group          Load dynamic      Idle dynamic      Load leakage
 =============  ================  ================  ================
-Sequential     9.00 mW           0.271 mW          0.036 mW
-Combinational  13.62 mW          0.149 mW          0.068 mW
+Sequential     8.97 mW           0.270 mW          0.037 mW
+Combinational  13.82 mW          0.166 mW          0.072 mW
 Clock          1.38 mW           0.007 mW          0.000 mW
-Macro          6.17 mW           0.017 mW          5.16 mW
-Total          30.19 mW          0.444 mW          5.24 mW
+Macro          6.03 mW           0.017 mW          5.16 mW
+Total          30.17 mW          0.460 mW          5.24 mW
 =============  ================  ================  ================
 
-Idle dynamic power is 1.47% of the dynamic power at 50% load, against the target of at most 10%. Both replays
-matched the RTL record on every compared output (1,518 and 1,132 cycles). Most of the idle figure is the
-internal power of the clock-gate cells, whose clock pin toggles in every cycle while their outputs hold.
+Idle dynamic power is 1.52% of the dynamic power at 50% load, against the target of at most 10%. Both replays
+matched the RTL record on every compared output (1,518 and 1,116 cycles). About half of the idle figure
+(0.23 mW) is the internal power of the flops of cj_ugal, which sit outside every clock gate and load only
+when an estimate changes, so their clock pins toggle in every cycle while their outputs hold. The 49
+clock-gate cells take 0.007 mW (the Clock row). Both shares come from an OpenSTA query with the same netlist
+and the idle window's activity.
 
 The figures leave out what the flow adds later. The clock is ideal, so there is no clock tree, and the nets
 have no wire load, because nothing is placed. The macros' power comes from their Liberty views, which are the
-platform's abstract models. The run took about 5 minutes of Icarus for the idle window and 25 for the load
-window (on a loaded machine), and 6 minutes of OpenSTA for each.
+platform's abstract models. Icarus took 5.8 GB and 1 minute to compile the replay bench with the netlist, 22
+minutes to replay the load window and 2 minutes for the idle one (2.5 GB each), and OpenSTA took 5 and 3
+minutes (2.5 GB each), on a machine shared with other synthesis runs. The compile needs more than 4 GB, so
+it must run alone or under a common lock.
 
 Group test
 ----------
