@@ -75,19 +75,19 @@ protocol) run outside CI.
 | Accepted throughput of one router, 8 ports at full rate, all six VCs | none for one router (reported) | 0.818 flits per port per cycle (0.815 with one head of a VC allocated at a time, 0.698 with wormhole switching) | `make test TESTS=router_level` (throughput) |
 | Accepted throughput of one router, one VC per class | none for one router (reported) | 0.783 flits per port per cycle (0.715 with one head of a VC allocated at a time, 0.492 with wormhole switching) | `make test TESTS=router_level` (throughput +vcs=09) |
 | Bellow read rate, same bank every cycle | one read per cycle | 1.000 per cycle | `make test TESTS=bellow_mem` |
-| Endpoint line rate, one-line bursts (half reads, 16 IDs) at full load with a 400-cycle response path | at least 0.8 of the terminal link bound of the traffic (the 0.8 lines per cycle per master asked for is above that bound) | 0.254 lines per cycle per master, 99.8% of the bound of 0.254, 164 lines in flight per master on average (peak 197), mean latency 647 cycles (0.038 per master and 21 lines in flight before the set-aside writes) | `make test TESTS=endpoint_level` (throughput) |
-| Setup slack, whole cj_router (4,337,743 cells from Yosys, 5,014,755 after repair_design of every module), `cfg_i` 350 ps into the cycle | no negative slack at 2,604 ps | missed on one output: 32 of 773,636 endpoints fail, all `wake_event_o`, worst -153 ps from bit 646 of the re-evaluation table through an input's divert decision and the busy OR, an output that cj_dfr leaves open. Every register endpoint meets, worst +16 ps (credit manager pool counts). From `cfg_i` only `wake_event_o` fails (-56 ps), the next kind +215 ps. Before the heads of a VC were offered one per cycle the router met, worst +12 ps, and the cfg_i fields written under traffic had +764 ps or more (IDLE_TIME) | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
-| Setup slack, four input ports through both allocators to one output (cj_syn_switch) | no negative slack at 2,604 ps | met, 0 of 69,124 endpoints fail, worst +105 ps (credit manager pool counts), the offered counts of the input ports +271 ps, the busy flag from the input windows into the idle timer +1,031 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
-| Register-to-register slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc) | no negative slack at 2,604 ps | met, 0 of 10,528 endpoints fail, worst +7 ps into the VC offer registers (`port_q`), which now take the second VC candidate and the refusal | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
-| Setup slack, one crossbar output, link guard and output port (cj_syn_drain, 92,630 cells after repair_design) | no negative slack at 2,604 ps | missed by 46 ps on one pass-through, `link_up_i` to `events_o` against the 520 ps budget of a pass-through, with the link guard's drain hold. Every register path is met, worst +325 ps (`drop_o`) and +436 ps into the output port's expiry flop. | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
-| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject, 511,072 cells after repair_design) | no negative slack at 2,604 ps | met into and out of every register, worst +194 ps (`estimate_i` into injection staging), endpoint ejection +414 ps. The 14 failing endpoints (worst -250 ps, total -1,230 ps) are all pass-throughs from the slice's `port_down_i` to its outputs against the 520 ps budget of a pass-through; in the router that input comes from link guard flops. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
-| Setup slack, cj_ugal and one input port (cj_syn_progressive, 84,532 cells after repair_design) | no negative slack at 2,604 ps | met register to register (worst +135 ps at `drop_o`, no register endpoint fails). The 36 failing endpoints are pass-throughs from `port_down_i`, which miss the 520 ps unit budget by up to 288 ps, though in the router that input comes from link guard flops. No slew violation is left after repair, so the slice does not show the router's unbuffered table bits. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
-| Setup slack, cj_endpoint (468,979 cells after repair_design), `cfg_i` 350 ps into the cycle | no negative slack at 2,604 ps | met, 0 of 73,219 endpoints fail, worst +93 ps from `cfg_i` (GROUP_COUNT) into the injection stage's Valiant pick. The paths from `cfg_i` reach 9,686 endpoints and none fails, and the fields that may be written under traffic have +815 ps or more (LIFETIME). The next kind is +194 ps from `estimate_i` into injection staging | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
-| Setup slack, endpoint request side alone (cj_ep_request, 155,520 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,202 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
-| Setup slack, endpoint target side alone (cj_ep_target, 65,023 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +748 ps (`drop_o`), register to register +807 ps (held head to the free flags). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 35 ps (by 27 ps before the held writes), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
-| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 552,137 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 83,136 endpoints fail, worst +195 ps from `estimate_i` into injection staging, cj_regs registers +350 ps or more, no pass-through, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
-| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not met. xbar4 (12,974 cells, 43 minutes) routed every net with no DRC violation and met setup and hold at both corners (WC setup +276 ps, hold +49 ps, BC setup +408 ps, hold +36 ps). switch_alloc8 (10,776 cells, 43 minutes) and vc_alloc8 (15,999 cells, 83 minutes) routed every net with no DRC violation and met hold at both corners (WC +33 and +57 ps, BC +28 and +37 ps) and setup at BC (+222 and +64 ps), but missed setup at WC by 123 ps (TNS -8,329 ps) and 455 ps (TNS -24,721 ps). macros stopped in detailed placement and xbar8 was not run (see known issues). Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make pnr` |
-| Idle dynamic power with every link asleep, against 50% uniform load (eight-port router, gate-level Icarus replay, OpenSTA report_power at the typical corner) | at most 10% | 1.47% (0.444 mW against 30.19 mW), ideal clock and no wire load. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make power` |
+| Endpoint line rate, one-line bursts (half reads, 16 IDs) at full load with a 400-cycle response path | at least 0.8 of the terminal link bound of the traffic (the 0.8 lines per cycle per master asked for is above that bound) | 0.254 lines per cycle per master, 99.8% of the bound of 0.254, 164 lines in flight per master on average (peak 197), mean latency 647 cycles | `make test TESTS=endpoint_level` (throughput) |
+| Setup slack, whole cj_router (4,339,097 cells from Yosys, 5,015,896 after repair_design of every module), `cfg_i` 350 ps into the cycle | no negative slack at 2,604 ps | met, 0 of 773,508 endpoints fail, worst +10 ps (credit manager pool counts, from the link guard state through the VC output pick and the draw), every other kind but their used counts +161 ps or more. The paths from `cfg_i` reach 149,306 endpoints and none fails, worst +161 ps (`PORT_CFG` into the switch input picks) | `make synth SYN_TOP=cj_router SYN_FILES=rtl/router.f` |
+| Setup slack, four input ports through both allocators to one output (cj_syn_switch, 613,672 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 69,028 endpoints fail, worst +102 ps (credit manager pool counts), the offered counts of the input ports +239 ps from the receive pins, the busy flag from the input windows into the idle timer +1,082 ps | `make synth SYN_TOP=cj_syn_switch SYN_FILES=syn/slices.f` |
+| Setup slack, VC allocation with all 32 credit managers and their clock gates (cj_syn_alloc, 299,098 cells after repair_design) | no negative slack at 2,604 ps | missed on the slice's `cand_i` pins: 7 of 10,432 endpoints fail, worst -7 ps, into the VC offer registers from `cand_i`, which the slice gives 1,042 ps outside. Register to register it meets, worst +60 ps (pool counts behind the link state flops), and the draw loop into the pool counts +144 ps. With the real input ports driving the candidates the offer registers meet, +291 ps in cj_syn_switch and +299 ps in the whole router | `make synth SYN_TOP=cj_syn_alloc SYN_FILES=syn/slices.f` |
+| Setup slack, one crossbar output, link guard and output port (cj_syn_drain, 92,655 cells after repair_design) | no negative slack at 2,604 ps | missed by 44 ps on one pass-through, `link_up_i` to the column and guard enable (`events_o`) against the 520 ps budget of a pass-through. Every register endpoint meets, worst +445 ps (the output port's expiry flag behind `time_i`) | `make synth SYN_TOP=cj_syn_drain SYN_FILES=syn/slices.f` |
+| Setup slack, endpoint injection into its terminal's input port (cj_syn_inject, 514,084 cells after repair_design) | no negative slack at 2,604 ps | met into every register, worst +90 ps (`cfg_i` into the endpoint's Valiant pick), `estimate_i` into injection staging +195 ps, endpoint ejection +414 ps. The 36 failing endpoints (worst -506 ps, total -3,343 ps) are all pass-throughs from the slice's `port_down_i` to its outputs against the 520 ps budget of a pass-through; in the router that input comes from link guard flops, and the router run times those paths whole | `make synth SYN_TOP=cj_syn_inject SYN_FILES=syn/slices.f` |
+| Setup slack, cj_ugal and one input port (cj_syn_progressive, 87,516 cells after repair_design) | no negative slack at 2,604 ps | met into every register, worst +426 ps (`port_down_i` into the input list). The 36 failing endpoints (worst -500 ps, total -5,296 ps) are pass-throughs from `port_down_i` against the 520 ps budget of a pass-through; in the router that input comes from link guard flops. No slew violation is left after repair, so the slice does not show the router's unbuffered table bits | `make synth SYN_TOP=cj_syn_progressive SYN_FILES=syn/slices.f` |
+| Setup slack, cj_endpoint (468,911 cells after repair_design), `cfg_i` 350 ps into the cycle | no negative slack at 2,604 ps | met, 0 of 73,219 endpoints fail, worst +93 ps from `cfg_i` (GROUP_COUNT) into the injection stage's Valiant pick. The paths from `cfg_i` reach 9,686 endpoints and none fails, and the fields that may be written under traffic have +815 ps or more (LIFETIME). The next kind is +194 ps from `estimate_i` into injection staging | `make synth SYN_TOP=cj_endpoint SYN_FILES=rtl/endpoint.f` |
+| Setup slack, endpoint request side alone (cj_ep_request, 155,474 cells after repair_design) | no negative slack at 2,604 ps | met, worst +465 ps (`req_ready_i` to `event_request_o`, an event that cj_endpoint registers), every other path +731 ps or more, the signature searches end in flops at +1,256 ps (decide register) and +1,263 ps (set-aside head) | `make synth SYN_TOP=cj_ep_request SYN_FILES=rtl/endpoint.f` |
+| Setup slack, endpoint target side alone (cj_ep_target, 60,233 cells after repair_design) | no negative slack at 2,604 ps | met into and out of registers, worst +555 ps (`drop_o` from `cfg_i`), register to register +831 ps (held head pointer to the target table). The pass-through from `mst_resp_i` to `req_ready_o` misses the slice's 520 ps budget by 14 ps (1 of 11,825 endpoints), and in cj_endpoint it ends in the network interface | `make synth SYN_TOP=cj_ep_target SYN_FILES=rtl/endpoint.f` |
+| Setup slack across cj_endpoint and cj_regs (cj_syn_counters, 552,069 cells after repair_design) | no negative slack at 2,604 ps | met, 0 of 83,136 endpoints fail, worst +195 ps from `estimate_i` into injection staging, cj_regs registers +350 ps or more, no pass-through, with the network interface's clock enable and the same-line hold | `make synth SYN_TOP=cj_syn_counters SYN_FILES=syn/slices.f` |
+| Layout of the units: macros (every memory macro kind), xbar4 (crossbar output), switch_alloc8, vc_alloc8, xbar8 | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners at 2,604 ps | not met. xbar4 (12,974 cells, 43 minutes) routed every net with no DRC violation and met setup and hold at both corners (WC setup +276 ps, hold +49 ps, BC setup +408 ps, hold +36 ps). switch_alloc8 (10,776 cells, 43 minutes) and vc_alloc8 (15,999 cells, 83 minutes) routed every net with no DRC violation and met hold at both corners (WC +33 and +57 ps, BC +28 and +37 ps) and setup at BC (+222 and +64 ps), but missed setup at WC by 123 ps (TNS -8,329 ps) and 455 ps (TNS -24,721 ps). macros stopped in detailed placement and xbar8 was not run (see known issues). Recorded at commit b15bdeb. The allocators have changed since, and the units have not been laid out again. | `make pnr` |
+| Idle dynamic power with every link asleep, against 50% uniform load (eight-port router, gate-level Icarus replay, OpenSTA report_power at the typical corner) | at most 10% | 1.52% (0.460 mW against 30.17 mW), ideal clock and no wire load | `make power` |
 | Credit conservation, one port with two VCs under the cut-through rule | proof | proved, unbounded (abc pdr), with a planted fault that is caught | `make formal` |
 | Bellow ordering (8 slots) | proof | proved, unbounded (abc pdr), with planted faults that are caught | `make formal` |
 | Tag uniqueness with response reservation (16-entry tracking table) | proof | no counterexample to depth 12 (abc bmc3), with a planted fault that is caught | `make formal` |
@@ -95,7 +95,7 @@ protocol) run outside CI.
 | Line and branch coverage of the RTL | at least 90% each | 100% of 2,401 lines and 100% of 1,013 branches in `rtl/`, 79 of 81 cover points hit, the other two excluded with their reason (group_level is built without coverage) | `make coverage` |
 | Flop bits outside every clock gate that load every cycle | only the structures the specification lists | 20 bits (time base, reset synchronizer), both listed, with the RAM wrappers as macros (all 640 behind a clock gate) | `make gatecheck` |
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros, the 4 router_macros runs and the 3 endpoint_macros runs pass | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
-| Gate-level eight-port node (1,359,917 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.7 GB and 2.6 minutes to compile the netlist and 5.3 GB and 3.7 minutes to run it on an otherwise idle machine, and the whole target took 7.3 minutes with the modules in the synthesis cache. Measured on the RTL before the input ports offered the heads of a VC one per cycle, and not run since. | `make netlist` |
+| Gate-level eight-port node (1,383,008 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.9 GB and 2.1 minutes to compile the netlist and 5.4 GB and 2.9 minutes to run it, and the whole target took 6.4 minutes with 57 of its 102 modules in the synthesis cache | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass | `make elab` |
 | CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | passed in 24.9 minutes of wall time and 145 of CPU time on an otherwise idle machine, and again in 19.1 minutes after the last RTL change | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
@@ -105,24 +105,23 @@ protocol) run outside CI.
 Each line is a target missed or not measured, a failing test kept in the suite, or a weakness found while
 testing or reading the RTL, with its reason.
 
-- Group shift under UGAL-L reaches 30.7% at the operating point against 40% (39.7% with a threshold of 0 before the inputs forwarded a head per cycle, not measured since). The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`, matched by its throughput line only. A change that adds to each estimate the flits held in the router for that output has been designed and its plan checked for faults, but not built. That check showed that the count must end at the VC grant, where the credit count takes over, or the flits between grant and transmit pins are counted twice, and that a flit lost in the transmit register as link-up falls would otherwise stay counted until reset. It also needs a new settling rule for the quiet window and a sweep with sleep enabled to choose the penalty.
+- Group shift under UGAL-L reaches 30.7% at the operating point against 40%. The link toward group g + 1 runs at 100% while its own estimate at its router stays at 1 to 3 flits, because the queue for it waits in that router's input buffers, which no estimate counts, and the other three routers see it only through their local port to that router, held at the local class cap. Counting those flits in the estimate is an architecture change that has not been made. The run is listed in `dv/expected_fail.txt`, matched by its throughput line only. A change that adds to each estimate the flits held in the router for that output has been designed and its plan checked for faults, but not built. That check showed that the count must end at the VC grant, where the credit count takes over, or the flits between grant and transmit pins are counted twice, and that a flit lost in the transmit register as link-up falls would otherwise stay counted until reset. It also needs a new settling rule for the quiet window and a sweep with sleep enabled to choose the penalty.
 - group_level quiet fails after its checks of power pass. The estimator's settling is now specified, and in the idle window no enable of the four routers rose (0 samples in 5,000 cycles). In the new phase that holds endpoint 0's injection credits in its terminal input behind a stalled memory, the interface's gate stayed closed for all 2,000 cycles. After that phase releases the memory, 61 reads of cluster (0,0) from cluster (0,1) are dropped for their lifetime at endpoint 1 and time out into SLVERR at endpoint 0, where the reference expects OKAY, and TIMEOUTS, LIFETIME_DROPS and the flit counters of ports 0 and 1 differ by exactly those reads. This has not been traced. The run is listed in `dv/expected_fail.txt` with that shortfall, and any other error fails it.
 - The group test is built without coverage, because Verilator 5.052 crashes in its coverage writer at the end of every run of the hierarchical build. Coverage therefore leaves out cj_dfr, and two cover points that only group scenarios reach (last credit spent as the sleep request rises, Valiant with three groups) are excluded with that reason.
 - Verilator counts line coverage only for statements in always blocks, so continuous assignments count as branches (their ternary arms) or not at all.
-- The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic. They were 4.5 and 4.4 MB while the router compared every receive register's head port with each output; the head report is now one-hot and the router ORs it.
-- The whole cj_router misses by 153 ps on `wake_event_o`, an output that cj_dfr leaves open (cj_regs counts wakes from the handshake pins). Its path runs from an unbuffered bit of the re-evaluation table through an input's divert decision and the 64-way busy OR. It grew by about 200 ps when the input windows' head flags joined the busy flag. Every register endpoint meets. Removing the output or taking it from a register has not been done.
-- cj_dfr has not been timed whole. OpenSTA needed 16.5 GB for the router's 4.9 million repaired cells, and cj_dfr, at about 8.7 million, would need about 28 GB, more than this 24 GB machine has. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
+- The group node's C++ is dominated by two functions of 4.1 and 3.9 MB (Verilator step of `make test TESTS=group_level`), the settle logic of the receive stages and the router's output-side logic.
+- cj_dfr has not been timed whole. OpenSTA needed 17.0 GB for the router's 5.0 million repaired cells, and cj_dfr, at about 8.8 million, would need about 30 GB, more than this 24 GB machine has. The joins between router, endpoints and registers are timed in the cj_syn_counters, cj_syn_inject and cj_syn_drain slices.
 - The routers' and endpoints' `cfg_i` is timed against an input delay of 350 ps (a cj_regs flop's clock to output and the route across the die), not against real cj_regs flops and wires. Only cj_syn_counters times cj_regs together with an endpoint's configuration loads.
 - The router_level link model drops the sleep acknowledge one edge after `link_up_i` falls, where the link contract has it held low from the cycle `link_up_i` is low. No run depends on that cycle, and the model has not been changed.
 - The wake checks compare each head with the bound only. In the divert runs re-evaluated heads leave three cycles inside it, so a fault that delays a wake by up to three cycles still passes. On a copy with the acknowledge seen four cycles late, both divert runs failed.
-- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The router's worst path (`wake_event_o`, +47 ps) starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model. cj_syn_progressive (cj_ugal and one input port) has no slew violation left after repair, so that slice does not show them.
+- repair_design leaves 59 slew violations in cj_router's own run (324 to 572 ps against 320 ps), all on bits 640 to 703 of the re-evaluation table from cj_ugal to the 32 input ports. It leaves all 712 nets of that bus unbuffered, even with the BUFx2 drive of the child model, which has not been traced. The worst path through the table, to the output ports' idle timers (+702 ps), starts at bit 646. The 4,432 violating pins of the joined netlist all sit on 49 of those nets, as the slew trace of `make synth` shows, and a BUFx2 would drive their loads over the limit too, so none is an artifact of the child model. cj_syn_progressive (cj_ugal and one input port) has no slew violation left after repair, so that slice does not show them.
 - The switch allocator's path hint assumes that a tail at the front of its input leaves in that cycle. While the bellow holds that tail back (the same input receiving a write to its bank every cycle), another head of the same row picks the locked output every cycle and can wait until the tail leaves or it turns urgent after 15 cycles, instead of taking an idle output. Data and order are unaffected, and no test measures the loss.
 - The credit managers mark a VC ready only when a three-flit packet fits, so a one-flit packet near a full pool waits for up to two slots it does not need.
 - One VC alone on a global link can hold 3 + 370 flits against a 511-cycle credit loop, about 73% of the link, because of the class cap of three quarters of the pool.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
-- The input window holds five entries. A VC whose queue has run past it shows the head behind its open packet a cycle or more late, which can leave a gap on the link. This has not been measured since the window grew from four entries.
+- The input window holds five entries. A VC whose queue has run past it shows the head behind its open packet a cycle or more late, which can leave a gap on the link. The loss has not been measured.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
-- `make netlist` needs 12.7 GB of memory in the Icarus compile of the eight-port node, so it must run alone on this 24 GB machine. The script does not take a lock itself.
+- `make netlist` needs 12.9 GB of memory in the Icarus compile of the eight-port node, and `make power` 5.8 GB in the compile of its replay bench, so each must run alone on this 24 GB machine or beside small jobs only. Neither script takes a lock itself.
 - make pnr fails. xbar4 meets every check, but switch_alloc8 and vc_alloc8 miss setup at the slow corner by 123 ps and 455 ps (routed, no DRC violation, hold met at both corners), and their worst paths have not been traced. The macros unit stops in detailed placement: the placer searches about 27 um around each cell, and cells that global placement puts beside or between the left column's banks (one is `_12678_`, in the 4 um gap between the two deep banks, where the row halos leave no rows) are farther than that from any legal row. The gaps and the 3 um sliver at the core edge must go, or the search window must be widened. xbar8 was not started.
 - The layout summary (`syn/pnr/summary.py`) reads one shared run folder and the slow-corner setup TNS only, so the units above, which ran in folders of their own, were read from the flow's reports by hand.
 - make pnr lays out units, not cj_router, cj_endpoint or cj_dfr whole. cj_input_port, cj_ep_track and cj_ep_reorder are not laid out as units, and their macros are laid out only with their wrappers in the macros unit.
@@ -131,14 +130,16 @@ testing or reading the RTL, with its reason.
 - The tracking-table proof is bounded to 12 cycles from reset, because abc pdr did not finish it, so a full table and the timeout sweep are covered by simulation alone.
 - The product-size unit and router tests (alloc_full, crossbar_full, router_full) run only in `make test-product`, outside CI.
 - `make gatecheck` reads the latch model of the clock gate, so its ICG cell variant is not checked.
-- The endpoint reference model allows only SLVERR once a response comes more than TIMEOUT + 1,024 cycles after its line was sent, while the specification and the RTL time a line out between TIMEOUT and TIMEOUT + 1,536 cycles, plus one cycle for each completion that holds the sweep. endpoint_macros tablefull, which failed on this at seed 2, passes on the current tree and is no longer listed as an expected failure.
+- The endpoint reference model allows only SLVERR once a response comes more than TIMEOUT + 1,024 cycles after its line was sent, while the specification and the RTL time a line out between TIMEOUT and TIMEOUT + 1,536 cycles, plus one cycle for each completion that holds the sweep. A run whose response falls in that gap fails against the model (endpoint_macros tablefull did at seed 2), and no listed run does at its seed.
 - doc/microarchitecture.rst gives the timeout window as TIMEOUT to TIMEOUT + 1,024, against 1,536 in the specification and the RTL.
 - Verilator clears a flop with an asynchronous reset only on an edge of its reset net, so `group_node` starts the reset synchronizer at 1 and a power-up with the synchronizer at 0 is not simulated.
 - A head's age stays exact in a column buffer for 131,072 cycles, after which the 18-bit stamp difference wraps. Only a link that breaks its wake bound can hold a head that long.
 - A configuration needs at least 256 tracking-table entries, because a burst with more lines than entries would deadlock. The product has 512.
 - The switch allocator's liveness bound (64 cycles) is asserted and measured, not proved.
 - Three mutants survive their tests. M014 and M028 are proved equivalent by `make formal`, M014 only at 4 ports and 2 VCs, and M028 holds only at 32 ports. M023 is waived: it is equivalent by reading, and its miter proved it until the reorder buffer gained an R output register, after which k-induction fails on that register with the FIFO's read data undriven in the miter model, not traced. SymbiYosys miters are used instead of eqy or mcy, because eqy fails on a changed reset value.
-- cj_syn_drain, with the link guard's drain hold, misses by 46 ps on its pass-through from `link_up_i` to `events_o` against the 520 ps budget of a pass-through (see the timing table). This has not been fixed, and it has not been checked whether that path ends in a cj_regs counter flop in cj_dfr, where it would have the 1,562 ps budget of an input.
+- cj_syn_drain misses by 44 ps on its pass-through from `link_up_i` to the column and guard enable (`events_o`) against the 520 ps budget of a pass-through (see the timing table). In cj_router that pin has the 1,042 ps budget of an input and the enable ends at a clock gate, which the whole-router run meets, but the slice's miss has not been fixed.
+- cj_syn_alloc misses by 7 ps on 7 paths from its `cand_i` pins into the VC offer registers, because the slice gives those pins the 1,042 ps input budget. In the router the candidates come from the input ports' window flops and offered counts, and the same registers meet (+299 ps in the whole-router run). The slice has not been given a closer stand-in for that logic.
+- cj_ep_target alone misses by 14 ps on its pass-through from `mst_resp_i` to `req_ready_o` against the 520 ps budget. In cj_endpoint that output ends in the network interface, and cj_endpoint meets.
 - The quiet scenario opens its window from the pins and the sleep requests of the terminal and loopback outputs. It cannot see whether the terminal outputs' credits are home, which the specification's quiet node also needs, and relies on the finished AXI traffic having returned them.
 - cj_regs has 617 lines, of which about 520 are logic, close to the size at which a module is split.
 - The request side searches all 512 signatures twice a cycle, for the line entering its decide register and for the set-aside head, which makes it 155,520 of cj_endpoint's 473,859 cells. Keeping the index of the one sent write that blocks the head would remove the second search.
