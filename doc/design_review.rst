@@ -98,7 +98,7 @@ covers it yet.
      - router_smoke (router gate enables low while asleep), router_level (quiet scenario), endpoint_power
        (also with injection credits outstanding), group_level (quiet scenario, with the load enables of every
        register outside the gates, and a terminal input holding an endpoint's credits), make gatecheck, and
-       make power (idle dynamic power of the eight-port router 1.47% of that at 50% load, gate-level).
+       make power (idle dynamic power of the eight-port router 1.52% of that at 50% load, gate-level).
    * - D11
      - high
      - A blocked class starves the other. With 13 request flits held in a 16-flit ejection buffer, read
