@@ -456,9 +456,9 @@ handshake signals low. The link guard discards what the crossbar drains while th
 
 The idle timer keeps the time base value at which the port went idle and compares the difference with
 ``IDLE_TIME``, so it needs no clock while it waits. It clears in the cycle the request rises and stays clear
-until request and acknowledge are both low again, which stops it for the whole sleep. The sleep and wake events
-of the port are decoded in the cycle of the change and not registered, because a registered pulse would need
-one more clock edge to clear.
+until request and acknowledge are both low again, which stops it for the whole sleep. The port's sleep event is
+decoded in the cycle of the change and not registered, because a registered pulse would need one more clock
+edge to clear. Wakes are counted by cj_regs from the handshake pins, so the port has no wake output.
 
 We make the compare one cycle ahead, for the next cycle in case the port stays idle, and keep the result in
 an expiry flag that runs on the free clock. The output gate's enable reads the flag instead of the time base,
