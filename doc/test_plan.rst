@@ -1221,7 +1221,7 @@ runs included. Once one of its runs has failed, the runs not yet started are ski
 are stopped. A run that fails kills the mutant, and the testbench's cycle watchdog counts as a failing run. A
 listed run that shows its shortfall alone does not kill, unless that run passed on the unchanged tree. The
 unchanged tree is a valid baseline for a test when none of its runs fails and at least one passes or shows its
-listed shortfall alone. A build error or the 1,200-second wall-clock limit of a run is reported as
+listed shortfall alone. A build error or the 2,400-second wall-clock limit of a run is reported as
 ``no-build`` or ``timeout`` and fails ``make mutants``, as an unlisted survivor does. When ``test`` and
 ``mutants`` are goals of one make, as in ``.ci/run``, each mutant waits for make test's build of its
 configuration and takes make test's results as its baseline, so nothing is built or run twice.

@@ -70,11 +70,12 @@ run_test() {
   fi
 
   # The run's process ID is kept while it runs, so that a mutant's first failing run can stop
-  # the others
+  # the others. The wall-clock limit only guards against a stuck process, because the cycle
+  # watchdogs catch a hang, and the longest group run takes about 20 minutes under a full CI load.
   # shellcheck disable=SC2086
   {
     time {
-      timeout 1200 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) \
+      timeout 2400 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+$((seed + index)) \
         +verilator+coverage+file+"$work/coverage$index.dat" $line > "$log" 2>&1 &
       echo $! > "$work/pid$index"
       wait $!
