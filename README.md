@@ -97,7 +97,7 @@ protocol) run outside CI.
 | RAM macro variant (`CJ_RAM_MACROS`, macro models) against the flop variant | same results | common_mem_macros, the 4 router_macros runs and the 3 endpoint_macros runs pass | `make test TESTS="common_mem_macros router_macros endpoint_macros"` |
 | Gate-level eight-port node (1,383,008 cells, 148 RAM macros) from X in Icarus | every control output known after reset, one top-level test passes | passes in 469 cycles with no unknown control output. Icarus took 12.9 GB and 2.1 minutes to compile the netlist and 5.4 GB and 2.9 minutes to run it, and the whole target took 6.4 minutes with 57 of its 102 modules in the synthesis cache | `make netlist` |
 | Timing slices elaborated with the RTL | every slice of `syn/slices.f` | 7 of 7 pass | `make elab` |
-| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | passed in 24.9 minutes of wall time and 145 of CPU time on an otherwise idle machine, and again in 19.1 minutes after the last RTL change | `.ci/run` |
+| CI (`.ci/run`: lint, test, elab, coverage, mutants, formal, gatecheck) on a clean clone with an empty HOME | within half an hour on 8 cores | passed in 38.8 minutes of wall time and 268 of CPU time on an otherwise idle machine (missed). The group test's build takes 15 minutes and its quiet run 21 | `.ci/run` |
 | Endpoint ordering models, same-line set-aside writes included | no error | 2,825,679 and 242,454 states, no error | `make model` |
 
 ## Known issues
@@ -121,6 +121,7 @@ testing or reading the RTL, with its reason.
 - The AXI port checker sees only ID and code on B, so two write responses of one ID that swap places pass it unless one is a predicted DECERR. The reference models check the rest.
 - The input window holds five entries. A VC whose queue has run past it shows the head behind its open packet a cycle or more late, which can leave a gap on the link. The loss has not been measured.
 - The contract review of the cut-through units came while they were being written. Its findings were checked against the RTL afterwards, and each has a test (design review, C5 to C10).
+- `.ci/run` takes 38.8 minutes on this 8-core machine against the half-hour aim. The group test alone has a 15-minute Verilator build and a 21-minute quiet run (74,701 cycles), which start one after the other, and the runs' wall-clock guard is 40 minutes for that reason. Splitting the quiet scenario or building the group test in two halves has not been tried.
 - `make netlist` needs 12.9 GB of memory in the Icarus compile of the eight-port node, and `make power` 5.8 GB in the compile of its replay bench, so each must run alone on this 24 GB machine or beside small jobs only. Neither script takes a lock itself.
 - make pnr fails. xbar4 meets every check, but switch_alloc8 and vc_alloc8 miss setup at the slow corner by 123 ps and 455 ps (routed, no DRC violation, hold met at both corners), and their worst paths have not been traced. The macros unit stops in detailed placement: the placer searches about 27 um around each cell, and cells that global placement puts beside or between the left column's banks (one is `_12678_`, in the 4 um gap between the two deep banks, where the row halos leave no rows) are farther than that from any legal row. The gaps and the 3 um sliver at the core edge must go, or the search window must be widened. xbar8 was not started.
 - The layout summary (`syn/pnr/summary.py`) reads one shared run folder and the slow-corner setup TNS only, so the units above, which ran in folders of their own, were read from the flow's reports by hand.
